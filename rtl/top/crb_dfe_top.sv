@@ -305,4 +305,21 @@ module crb_dfe_top
 
   assign o_obs_tready = obs_tready_r;
 
+  // build sizes within the register and memory maps
+  if (NUM_CHAINS < 1 || NUM_CHAINS > NUM_CHAINS_MAX) begin : g_chains_range
+    $error("NUM_CHAINS must be 1 to %0d", NUM_CHAINS_MAX);
+  end
+  if (NUM_CARRIERS < 1 || NUM_CARRIERS > NUM_CARRIERS_MAX) begin : g_carriers_range
+    $error("NUM_CARRIERS must be 1 to %0d", NUM_CARRIERS_MAX);
+  end
+  if (NUM_STAGES < 1 || NUM_STAGES > NUM_STAGES_MAX) begin : g_stages_range
+    $error("NUM_STAGES must be 1 to %0d", NUM_STAGES_MAX);
+  end
+  if (NUM_GENERATORS < 1 || NUM_GENERATORS > NUM_GENERATORS_MAX) begin : g_generators_range
+    $error("NUM_GENERATORS must be 1 to %0d", NUM_GENERATORS_MAX);
+  end
+  if (NUM_BRANCHES < 1 || NUM_BRANCHES > NUM_BRANCHES_MAX) begin : g_branches_range
+    $error("NUM_BRANCHES must be 1 to %0d", NUM_BRANCHES_MAX);
+  end
+
 endmodule

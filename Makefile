@@ -1,0 +1,57 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD ?= build
+JOBS ?= $(shell nproc)
+TOP := crb_dfe_top
+RTL_F := rtl/crb_dfe.f
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+PYTHON ?= python3
+
+export TMPDIR := /tmp
+
+RESULTS := $(BUILD)/results
+
+.PHONY: all lint lint-verilator lint-slang elab test clean
+
+all: lint elab test
+
+# lint on the shipped build
+lint: lint-verilator lint-slang
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall --top-module $(TOP) rtl/lint/verilator.vlt -F $(RTL_F)
+
+lint-slang:
+	$(SLANG) --top $(TOP) -Wextra -Werror -F $(RTL_F)
+
+# elaboration checks: latches, loops, undriven and multiply driven nets
+elab:
+	mkdir -p $(BUILD)/elab
+	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+
+include dv/model/model.mk
+include dv/unit/cfr/cfr.mk
+include dv/unit/dpd/dpd.mk
+include dv/tb/tb.mk
+include dv/scripts/duc.mk
+
+# every suite writes one "N passed, N failed" line into its results file
+TEST_SUITES := duc-tables-check model-test cfr-unit dpd-unit tb-test tb-smoke
+
+test:
+	rm -rf $(RESULTS)
+	mkdir -p $(RESULTS)
+	status=0; \
+	for suite in $(TEST_SUITES); do \
+	  $(MAKE) --no-print-directory $$suite RESULT_FILE=$(abspath $(RESULTS))/$$suite.txt || status=1; \
+	  if [ ! -s $(RESULTS)/$$suite.txt ]; then echo "$$suite: no result line" ; echo "0 passed, 1 failed" > $(RESULTS)/$$suite.txt; status=1; fi; \
+	done; \
+	cat $(RESULTS)/*.txt | awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } END { printf "test: %d passed, %d failed\n", p, f; exit (f > 0) }' || status=1; \
+	exit $$status
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,12 @@
+pkg/crb_pkg.sv
+common/crb_ram_1rw.sv
+common/crb_ram_1r1w.sv
+-F duc/crb_duc.f
+-F cfr/crb_cfr.f
+-F dpd/crb_dpd.f
+-F oc/crb_oc.f
+-F ctrl/crb_ctrl.f
+top/crb_timing.sv
+top/crb_dac_port.sv
+top/crb_tx_chain.sv
+top/crb_dfe_top.sv
