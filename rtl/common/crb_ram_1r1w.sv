@@ -13,24 +13,51 @@ module crb_ram_1r1w #(
   input  logic [ WIDTH-1:0] i_wmask
 );
 
-  logic [WIDTH-1:0] mem[WORDS];
-  logic [WIDTH-1:0] rdata_r;
-
-  // bit-masked write port
-  always_ff @(posedge i_clk) begin
-    if (i_we) begin
-      mem[i_waddr] <= (mem[i_waddr] & ~i_wmask) | (i_wdata & i_wmask);
-    end
+`ifdef CRB_ASAP7_MACROS
+  if (WORDS == 128 && WIDTH == 64) begin : g_macro
+    fakeregfile_128x64 u_macro (
+      .rclk     (i_clk),
+      .ren_in   (i_re),
+      .raddr_in (i_raddr),
+      .rdata_out(o_rdata),
+      .wclk     (i_clk),
+      .wen_in   (i_we),
+      .waddr_in (i_waddr),
+      .wdata_in (i_wdata),
+      .wmask_in (i_wmask)
+    );
+  end else if (WORDS * WIDTH <= 4096) begin : g_flops
+    crb_ram_1r1w_array #(
+      .WORDS(WORDS),
+      .WIDTH(WIDTH)
+    ) u_array (
+      .i_clk  (i_clk),
+      .i_re   (i_re),
+      .i_raddr(i_raddr),
+      .o_rdata(o_rdata),
+      .i_we   (i_we),
+      .i_waddr(i_waddr),
+      .i_wdata(i_wdata),
+      .i_wmask(i_wmask)
+    );
+  end else begin : g_unmapped
+    $error("crb_ram_1r1w: no macro for %0d x %0d", WORDS, WIDTH);
   end
-
-  // read port, read data one clock after the read
-  always_ff @(posedge i_clk) begin
-    if (i_re) begin
-      rdata_r <= mem[i_raddr];
-    end
-  end
-
-  assign o_rdata = rdata_r;
+`else
+  crb_ram_1r1w_array #(
+    .WORDS(WORDS),
+    .WIDTH(WIDTH)
+  ) u_array (
+    .i_clk  (i_clk),
+    .i_re   (i_re),
+    .i_raddr(i_raddr),
+    .o_rdata(o_rdata),
+    .i_we   (i_we),
+    .i_waddr(i_waddr),
+    .i_wdata(i_wdata),
+    .i_wmask(i_wmask)
+  );
+`endif
 
 `ifndef SYNTHESIS
   // the macro leaves a read of the word being written undefined

@@ -11,21 +11,44 @@ module crb_ram_1rw #(
   output logic [ WIDTH-1:0] o_rdata
 );
 
-  logic [WIDTH-1:0] mem[WORDS];
-  logic [WIDTH-1:0] rdata_r;
-
-  // one port, read data one clock after the read
-  always_ff @(posedge i_clk) begin
-    if (i_en) begin
-      if (i_we) begin
-        mem[i_addr] <= i_wdata;
-      end else begin
-        rdata_r <= mem[i_addr];
-      end
-    end
+`ifdef CRB_ASAP7_MACROS
+  if (WORDS == 256 && WIDTH == 32) begin : g_macro
+    fakeram7_256x32 u_macro (
+      .clk    (i_clk),
+      .ce_in  (i_en),
+      .we_in  (i_we),
+      .addr_in(i_addr),
+      .wd_in  (i_wdata),
+      .rd_out (o_rdata)
+    );
+  end else if (WORDS * WIDTH <= 4096) begin : g_flops
+    crb_ram_1rw_array #(
+      .WORDS(WORDS),
+      .WIDTH(WIDTH)
+    ) u_array (
+      .i_clk  (i_clk),
+      .i_en   (i_en),
+      .i_we   (i_we),
+      .i_addr (i_addr),
+      .i_wdata(i_wdata),
+      .o_rdata(o_rdata)
+    );
+  end else begin : g_unmapped
+    $error("crb_ram_1rw: no macro for %0d x %0d", WORDS, WIDTH);
   end
-
-  assign o_rdata = rdata_r;
+`else
+  crb_ram_1rw_array #(
+    .WORDS(WORDS),
+    .WIDTH(WIDTH)
+  ) u_array (
+    .i_clk  (i_clk),
+    .i_en   (i_en),
+    .i_we   (i_we),
+    .i_addr (i_addr),
+    .i_wdata(i_wdata),
+    .o_rdata(o_rdata)
+  );
+`endif
 
 `ifndef SYNTHESIS
   a_addr_range :

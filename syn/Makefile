@@ -1,0 +1,26 @@
+# unit-by-unit synthesis at shipped size and pre-placement timing at the WC and BC corners
+SHELL := /bin/bash
+.SHELLFLAGS := -eo pipefail -c
+
+BUILD ?= ../build/syn
+NUM_CORES ?= $(shell nproc)
+UNITS ?= crb_timing crb_duc crb_cfr_stage crb_dpd_actuator crb_out_cond crb_dac_port crb_regs crb_axi_mem
+
+SYN_DIR := $(abspath .)
+STAMPS := $(addprefix $(BUILD)/,$(addsuffix /timing.rpt,$(UNITS)))
+
+.PHONY: synth
+synth: $(STAMPS)
+	@for unit in $(UNITS); do \
+	  printf '%-20s %s\n' $$unit "$$(grep -E '^worst slack (max|min)' $(BUILD)/$$unit/timing.rpt | tr '\n' ' ')"; \
+	done | tee $(BUILD)/summary.txt
+	@! grep -q -- ' -' $(BUILD)/summary.txt
+
+$(BUILD)/%/timing.rpt:
+	mkdir -p $(BUILD)/$*
+	cd $(BUILD)/$* && DESIGN_NAME=$* $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk NUM_CORES=$(NUM_CORES) synth > synth.log
+	cd $(BUILD)/$* && STA_NETLIST=results/asap7/$*/base/1_2_yosys.v STA_TOP=$* \
+	  STA_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM STA_SDC=$(SYN_DIR)/crb_dfe.sdc \
+	  sta -no_init -exit $(SYN_DIR)/sta_synth.tcl > timing.rpt
+	grep -q '^worst slack max' $@
+	grep -q '^worst slack min' $@
