@@ -1,0 +1,162 @@
+module crb_cfr_stage
+  import crb_pkg::*;
+  import crb_cfr_pkg::*;
+#(
+    parameter int STAGE = 0,
+    parameter int NUM_GENERATORS = 8
+) (
+    input  logic                             i_clk,
+    input  logic                             i_rst_n,
+    input  logic                             i_flush,
+    input  crb_stream_t                      i_stream,
+    output crb_stream_t                      o_stream,
+    input  logic          [CFR_THRESH_W-1:0] i_thresh,
+    input  crb_cfr_cfg_t                     i_cfg,
+    input  logic                             i_plan_inflight,
+    input  logic                             i_plan_lock,
+    output logic                             o_plan_done,
+    input  crb_mem_req_t                     i_mem_req,
+    output crb_mem_rsp_t                     o_mem_rsp,
+    output logic                             o_bank,
+    output logic                             o_draining,
+    output crb_event_t                       o_sat,
+    output crb_event_t                       o_peak_det,
+    output crb_event_t                       o_peak_drop,
+    output logic                             o_drop_valid,
+    output crb_drop_rec_t                    o_drop_rec
+);
+
+  localparam int LATENCY = CFR_OUT_OFFSET + 2;
+
+  // input register, idle while invalid or flushed
+  crb_pair_t                       pair_r;
+  logic         [CFR_WINDOW_W-1:0] window_r;
+  crb_cfr_ctl_t                    ctl_r     [CFR_CTL_DEPTH];
+  logic                            out_valid;
+
+  always_ff @(posedge i_clk) begin
+    pair_r   <= (i_stream.valid && !i_flush) ? i_stream.sample : '0;
+    window_r <= i_cfg.window;
+  end
+
+  // per-beat control beside the samples
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      for (int d = 0; d < CFR_CTL_DEPTH; d++) begin
+        ctl_r[d] <= '0;
+      end
+    end else begin
+      ctl_r[0].valid  <= i_stream.valid;
+      ctl_r[0].sym    <= i_stream.sym;
+      ctl_r[0].flip   <= i_stream.flip;
+      ctl_r[0].dl     <= i_stream.dl;
+      ctl_r[0].bypass <= i_cfg.bypass;
+      for (int d = 1; d < CFR_CTL_DEPTH; d++) begin
+        ctl_r[d] <= ctl_r[d-1];
+      end
+    end
+  end
+
+  // the output register takes the flush too, so no earlier beat follows a flush
+  assign out_valid = ctl_r[CFR_OUT_OFFSET].valid && !i_flush && i_rst_n;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      o_stream.valid <= 1'b0;
+      o_stream.sym   <= 1'b0;
+      o_stream.flip  <= 1'b0;
+      o_stream.dl    <= 1'b0;
+    end else begin
+      o_stream.valid <= out_valid;
+      o_stream.sym   <= ctl_r[CFR_OUT_OFFSET].sym;
+      o_stream.flip  <= ctl_r[CFR_OUT_OFFSET].flip;
+      o_stream.dl    <= ctl_r[CFR_OUT_OFFSET].dl;
+    end
+  end
+
+  // peak detection
+  crb_cfr_peak_t peak;
+
+  crb_cfr_peak_detect u_detect (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_pair         (pair_r),
+      .i_window       (window_r),
+      .i_cmp_valid    (ctl_r[CFR_CMP_OFFSET].valid),
+      .i_cmp_bypass   (ctl_r[CFR_CMP_OFFSET].bypass),
+      .i_cmp_marker   (ctl_r[CFR_CMP_OFFSET].sym && ctl_r[CFR_CMP_OFFSET].flip),
+      .i_thresh       (i_thresh),
+      .i_plan_inflight(i_plan_inflight),
+      .o_peak         (peak)
+  );
+
+  // software access to the pulse banks
+  crb_cfr_gen_write_t gen_write;
+
+  crb_cfr_mem_port u_mem_port (
+      .i_clk     (i_clk),
+      .i_rst_n   (i_rst_n),
+      .i_req     (i_mem_req),
+      .o_rsp     (o_mem_rsp),
+      .i_bank    (o_bank),
+      .i_lock    (i_plan_lock),
+      .i_draining(o_draining),
+      .o_write   (gen_write)
+  );
+
+  // allocation, pulses and subtraction
+  crb_cfr_cancel #(
+      .STAGE         (STAGE),
+      .NUM_GENERATORS(NUM_GENERATORS)
+  ) u_cancel (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_flush        (i_flush),
+      .i_pair         (pair_r),
+      .i_alloc_valid  (ctl_r[CFR_ALLOC_OFFSET].valid),
+      .i_alloc_marker (ctl_r[CFR_ALLOC_OFFSET].sym && ctl_r[CFR_ALLOC_OFFSET].flip),
+      .i_sub_bypass   (ctl_r[CFR_SUB_OFFSET].bypass),
+      .i_out_valid    (out_valid),
+      .i_peak         (peak),
+      .i_plan_inflight(i_plan_inflight),
+      .i_write        (gen_write),
+      .o_sample       (o_stream.sample),
+      .o_sat          (o_sat),
+      .o_bank         (o_bank),
+      .o_draining     (o_draining),
+      .o_plan_done    (o_plan_done),
+      .o_peak_det     (o_peak_det),
+      .o_peak_drop    (o_peak_drop),
+      .o_drop_valid   (o_drop_valid),
+      .o_drop_rec     (o_drop_rec)
+  );
+
+`ifndef SYNTHESIS
+  initial begin
+    assert (STAGE >= 0 && STAGE < NUM_STAGES_MAX)
+    else $fatal(1, "crb_cfr_stage: STAGE %0d out of range", STAGE);
+    assert (NUM_GENERATORS >= 1 && NUM_GENERATORS <= NUM_GENERATORS_MAX)
+    else $fatal(1, "crb_cfr_stage: NUM_GENERATORS %0d out of range", NUM_GENERATORS);
+  end
+
+  // every valid beat leaves exactly LATENCY clocks later
+  logic [LATENCY-1:0] check_valid_r;
+  logic [LATENCY-1:0] check_flush_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_valid_r <= '0;
+      check_flush_r <= '0;
+    end else begin
+      check_valid_r <= {check_valid_r[LATENCY-2:0], i_stream.valid && !i_flush};
+      check_flush_r <= {check_flush_r[LATENCY-2:0], i_flush};
+    end
+  end
+
+  a_fixed_latency :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || (check_flush_r != '0))
+    o_stream.valid == check_valid_r[LATENCY-1]);
+`endif
+
+endmodule
