@@ -30,6 +30,8 @@
 
 #define CRB_STATUS_STARTED          (1u << 0)
 
+#define CRB_RESERVED_BASE           0x8000u  /* to 0xffff, answers pslverr */
+
 #define CRB_IRQ_CHAIN(c)            (1u << (c))
 #define CRB_IRQ_STROBE_ERR          (1u << 8)
 
@@ -75,6 +77,7 @@
 #define CRB_CAR_CTRL_ENABLE         (1u << 0)
 #define CRB_CAR_CTRL_GAIN_SHIFT     16
 #define CRB_CAR_CTRL_GAIN_MASK      0xffffu
+#define CRB_CAR_GAIN_UNITY          0x4000u
 
 /* crest factor reduction, stage s */
 #define CRB_CH_CFR_THRESH(s)        (0x080u + 0x10u * (s))
@@ -83,6 +86,8 @@
 #define CRB_CFR_THRESH_MASK         0xffffu
 #define CRB_CFR_CTRL_WINDOW_MASK    0x1fu
 #define CRB_CFR_CTRL_BYPASS         (1u << 8)
+#define CRB_CFR_WINDOW_MIN          2u
+#define CRB_CFR_WINDOW_MAX          16u
 
 /* predistortion branch delays: shadow set and active set, branch b */
 #define CRB_CH_DPD_TAP(b)           (0x0c0u + 0x4u * (b))
@@ -106,6 +111,13 @@
 #define CRB_OC_DELAY_FRAC_SHIFT     8
 #define CRB_OC_DELAY_FRAC_MASK      0x3fu
 #define CRB_OC_RAMP_LOG2_MASK       0xfu
+#define CRB_OC_RAMP_LOG2_MAX        10u
+#define CRB_OC_COEF_MASK            0xffffu
+#define CRB_OC_IQ_FROM_I_SHIFT      0   /* IQ_I: ii, IQ_Q: qi */
+#define CRB_OC_IQ_FROM_Q_SHIFT      16  /* IQ_I: iq, IQ_Q: qq */
+#define CRB_OC_DC_I_SHIFT           0
+#define CRB_OC_DC_Q_SHIFT           16
+#define CRB_OC_UNITY                0x4000u
 
 /* counters, 32-bit saturating, any write clears */
 #define CRB_CH_CNT_UNDERFLOW(k)     (0x180u + 0x4u * (k))
