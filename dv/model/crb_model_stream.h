@@ -63,6 +63,85 @@ inline int64_t saturate(int64_t value, int bits, bool *sat = nullptr) {
   return value;
 }
 
+// shipped sizes
+constexpr int NUM_CHAINS_MAX = 4;
+constexpr int NUM_CARRIERS_MAX = 4;
+constexpr int NUM_STAGES_MAX = 3;
+constexpr int NUM_GENERATORS_MAX = 8;
+constexpr int NUM_BRANCHES_MAX = 12;
+constexpr int SLOT_CLOCKS = 3;
+
+constexpr int MEM_RSP_LATENCY = 4;
+
+// one request of a unit memory bus, at most one per clock
+struct MemReq {
+  bool valid = false;
+  bool write = false;
+  uint32_t addr = 0;
+  uint32_t wdata = 0;
+};
+
+// the answer of a unit, seen MEM_RSP_LATENCY clocks after its request
+struct MemRsp {
+  bool valid = false;
+  bool err = false;
+  uint32_t rdata = 0;
+};
+
+// configuration fields as the package defines them
+struct CarrierConfig {
+  bool enable = false;
+  uint16_t gain = 0;
+  uint32_t freq = 0;
+  uint32_t phase = 0;
+};
+
+struct CfrConfig {
+  bool bypass = false;
+  int window = 0;
+};
+
+struct DpdTap {
+  int mem_delay = 0;
+  int lag = 0;
+  bool operator==(const DpdTap &o) const { return mem_delay == o.mem_delay && lag == o.lag; }
+};
+
+struct OcConfig {
+  int int_delay = 0;
+  int frac_delay = 0;
+  int16_t gain = 0;
+  int16_t iq_ii = 0;
+  int16_t iq_iq = 0;
+  int16_t iq_qi = 0;
+  int16_t iq_qq = 0;
+  int16_t dc_i = 0;
+  int16_t dc_q = 0;
+  int ramp_log2 = 0;
+};
+
+struct DropRecord {
+  uint32_t index = 0;
+  int stage = 0;
+  uint16_t magnitude = 0;
+};
+
+// bus words, {Q, I} with I in the low half
+inline uint32_t pack_iq(const Iq &s) {
+  return (uint32_t(uint16_t(s.q)) << 16) | uint16_t(s.i);
+}
+
+inline Iq unpack_iq(uint32_t word) {
+  Iq s;
+  s.i = int16_t(uint16_t(word & 0xffffu));
+  s.q = int16_t(uint16_t(word >> 16));
+  return s;
+}
+
+inline uint64_t pack_pair(const Beat &b) {
+  return (uint64_t(pack_iq(b.sample[1])) << 32) | pack_iq(b.sample[0]);
+}
+
 }  // namespace crb
 
 #endif

@@ -1,0 +1,821 @@
+#include <cmath>
+#include <cstdarg>
+#include <complex>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <functional>
+#include <random>
+#include <string>
+#include <vector>
+
+#include "crb_duc_tables.h"
+#include "crb_model_duc.h"
+#include "crb_model_timing.h"
+#include "crb_model_top.h"
+
+using namespace crb;
+using Complex = std::complex<double>;
+
+namespace {
+
+std::string work_dir = ".";
+std::string spectrum_script;
+int checks_passed = 0;
+int checks_failed = 0;
+std::vector<std::string> failures;
+
+void check(bool ok, const std::string &name, const std::string &detail = "") {
+  if (ok) {
+    ++checks_passed;
+  } else {
+    ++checks_failed;
+    failures.push_back(name);
+  }
+  std::printf("%s %s%s%s\n", ok ? "PASS" : "FAIL", name.c_str(), detail.empty() ? "" : ": ",
+              detail.c_str());
+}
+
+std::string format(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
+std::string format(const char *fmt, ...) {
+  char buffer[512];
+  va_list args;
+  va_start(args, fmt);
+  std::vsnprintf(buffer, sizeof buffer, fmt, args);
+  va_end(args);
+  return buffer;
+}
+
+uint32_t freq_word(double hz) { return uint32_t(int64_t(std::llround(hz / 737.28e6 * 4294967296.0))); }
+
+Iq quantize(Complex value) {
+  Iq s;
+  s.i = int16_t(saturate(std::llround(value.real() * 32768.0), 16));
+  s.q = int16_t(saturate(std::llround(value.imag() * 32768.0), 16));
+  return s;
+}
+
+Complex to_complex(const Iq &s) { return Complex(s.i, s.q) / 32768.0; }
+
+// interpolator response on the output grid, built from the tables alone
+std::vector<double> table_response() {
+  std::vector<double> halfband(47, 0.0);
+  for (int i = 0; i < duc::HB_TAPS; ++i) halfband[2 * i] = duc::HB_COEF[i] / 32768.0;
+  halfband[2 * duc::HB_DELAY + 1] = 1.0;
+  std::vector<double> response(3 * 46 + duc::X3_TAPS, 0.0);
+  for (int m = 0; m < 47; ++m)
+    for (int k = 0; k < duc::X3_TAPS; ++k) response[3 * m + k] += halfband[m] * duc::X3_COEF[k] / 32768.0;
+  return response;
+}
+
+double x3_phase_gain() {
+  double worst = 0.0;
+  for (int p = 0; p < duc::X3_PHASES; ++p) {
+    double sum = 0.0;
+    for (int i = 0; i < duc::X3_PHASE_TAPS; ++i) sum += std::abs(duc::X3_COEF[3 * i + p]) / 32768.0;
+    worst = std::max(worst, sum);
+  }
+  return worst;
+}
+
+// one chain's upconverter with the slot timing and the register file's plan handshake
+struct DucBench {
+  TimingModel timing;
+  DucModel duc;
+  int carriers;
+  bool strobe = false;
+  bool dl = true;
+  bool flush = false;
+  bool armed = false;
+  bool inflight = false;
+  int inflight_clocks = 0;
+  CarrierConfig cfg[NUM_CARRIERS_MAX];
+  bool tvalid[NUM_CARRIERS_MAX] = {};
+  std::function<Iq(int, uint64_t)> source = [](int, uint64_t) { return Iq{}; };
+  uint64_t accepted[NUM_CARRIERS_MAX] = {};
+  uint64_t clock = 0;
+  TimingOutputs slot;
+  Beat out;
+
+  explicit DucBench(int num_carriers) : duc(num_carriers), carriers(num_carriers) {}
+
+  Beat step() {
+    slot = timing.step(strobe, dl);
+    duc.set_slot(slot.slot_start, slot.slot_sym, slot.slot_dl);
+    duc.set_flush(flush);
+    duc.set_plan(armed, inflight);
+    for (int k = 0; k < carriers; ++k) {
+      duc.set_carrier(k, cfg[k]);
+      duc.set_input(k, tvalid[k], pack_iq(source(k, accepted[k])));
+    }
+    out = duc.step();
+    for (int k = 0; k < carriers; ++k)
+      if (tvalid[k] && duc.events().tready[k]) ++accepted[k];
+
+    // register file: taken ends armed, flush returns an in-flight plan to idle
+    if (duc.events().plan_taken) {
+      armed = false;
+      inflight = true;
+      inflight_clocks = 0;
+    }
+    if (inflight && (flush || ++inflight_clocks > 300)) inflight = false;
+    ++clock;
+    return out;
+  }
+};
+
+void test_timing() {
+  TimingModel timing;
+  std::vector<int> strobes = {5, 20, 31, 32, 40};
+  int errors = 0;
+  int syms = 0;
+  bool ok = true;
+  for (int t = 0; t < 60; ++t) {
+    bool strobe = false;
+    for (int s : strobes) strobe = strobe || s == t;
+    const bool dl = t >= 30;
+    TimingOutputs o = timing.step(strobe, dl);
+    const bool slot_clock = t >= 7 && (t - 7) % 3 == 0;
+    ok = ok && o.started == (t >= 7) && o.slot_start == slot_clock;
+    const bool expect_sym = t == 7 || t == 22 || t == 34 || t == 43;
+    const bool expect_err = t == 33 || t == 42;
+    ok = ok && o.slot_sym == expect_sym && o.strobe_err == expect_err;
+    if (slot_clock) ok = ok && o.slot_dl == (t - 2 >= 30);
+    errors += o.strobe_err;
+    syms += o.slot_sym;
+  }
+  check(ok, "timing: grid, on- and off-grid strobes, dl", format("%d sym, %d errors", syms, errors));
+}
+
+void test_nco() {
+  double worst = 0.0;
+  double worst_bound = 0.0;
+  bool in_range = true;
+  for (uint32_t phase = 0; phase < (1u << 17); ++phase) {
+    const uint32_t theta = phase << 15;
+    const Oscillator osc = nco_lookup(theta);
+    const Complex value(osc.cos, osc.sin);
+    const double turn = 2.0 * M_PI / 131072.0;
+    worst = std::max(worst, std::abs(value - 32767.0 * std::polar(1.0, turn * (phase + 0.5))));
+    for (double edge : {0.0, 1.0})
+      worst_bound = std::max(worst_bound, std::abs(value - 32768.0 * std::polar(1.0, turn * (phase + edge))));
+    in_range = in_range && std::abs(osc.cos) <= 32767 && std::abs(osc.sin) <= 32767;
+  }
+  check(in_range && worst <= 1.05, "nco: every 17-bit phase against 32767 exp(j theta)",
+        format("peak error %.3f LSB, documented 1.04", worst));
+  check(worst_bound < 3.0, "nco: error bound over the dropped phase bits",
+        format("%.3f LSB against full scale", worst_bound));
+}
+
+void test_impulse() {
+  const std::vector<double> response = table_response();
+  double sum = 0.0;
+  for (double r : response) sum += r;
+  check(std::abs(sum - 6.0) < 1e-9, "tables: half-band and x3 sum to the interpolation gain",
+        format("%.9f", sum));
+
+  DucBench bench(1);
+  bench.cfg[0] = CarrierConfig{true, 0x4000, 0, 0};
+  bench.armed = true;
+  bench.tvalid[0] = true;
+  const uint64_t impulse_at = 40;
+  const int amplitude = 16384;
+  bench.source = [&](int, uint64_t n) {
+    Iq s;
+    if (n == impulse_at) s.i = int16_t(amplitude);
+    return s;
+  };
+
+  std::vector<Iq> samples;
+  int64_t first_valid = -1;
+  int64_t first_sym = -1;
+  int64_t taken_at = -1;
+  for (int t = 0; t < 600; ++t) {
+    bench.strobe = t == 0;
+    Beat b = bench.step();
+    if (bench.duc.events().plan_taken) taken_at = t;
+    if (b.valid) {
+      if (first_valid < 0) first_valid = t;
+      if (b.sym && first_sym < 0) first_sym = t;
+      samples.push_back(b.sample[0]);
+      samples.push_back(b.sample[1]);
+    }
+  }
+
+  // strobe in clock 0, first slot in clock 2, its first pair LATENCY later
+  check(taken_at == 3 && first_valid == 2 + DucModel::LATENCY && first_sym == first_valid,
+        "impulse: plan taken at slot + 1, first pair at slot + 22 with sym",
+        format("taken %lld, first valid %lld, sym %lld", (long long)taken_at, (long long)first_valid,
+               (long long)first_sym));
+
+  const double bound = (0.5 * x3_phase_gain() + 0.5) + 0.5;
+  double worst = 0.0;
+  int peak_index = -1;
+  double peak = 0.0;
+  const size_t start = 6 * impulse_at;
+  for (size_t j = 0; j < samples.size(); ++j) {
+    double expect_i = 0.0;
+    double expect_q = 0.0;
+    if (j >= start && j < start + response.size()) {
+      expect_i = amplitude * response[j - start] * 32767.0 / 32768.0;
+      expect_q = amplitude * response[j - start] / 32768.0;
+    }
+    worst = std::max(worst, std::abs(samples[j].i - expect_i));
+    worst = std::max(worst, std::abs(samples[j].q - expect_q));
+    if (samples[j].i > peak) {
+      peak = samples[j].i;
+      peak_index = int(j) - int(start);
+    }
+  }
+  check(samples.size() > start + response.size() && worst <= bound,
+        "impulse: output equals the table response",
+        format("%zu samples, worst error %.2f LSB, bound %.2f", samples.size(), worst, bound));
+  check(peak_index == 80 || peak_index == 81, "impulse: response centre 80.5 samples after the input",
+        format("peak at %d", peak_index));
+}
+
+void test_float_twin(bool quantized) {
+  const int carriers = 3;
+  DucBench bench(carriers);
+  DucFloatModel twin(carriers);
+  twin.use_quantized_coefficients(quantized);
+  const uint16_t gains[carriers] = {0x4000, 0x3000, 0x5000};
+  const double freqs[carriers] = {-150.0e6, 20.0e6, 171.3e6};
+  const uint32_t phases[carriers] = {0, 0x40000000u, 0x12345678u};
+  for (int k = 0; k < carriers; ++k) {
+    bench.cfg[k] = CarrierConfig{true, gains[k], freq_word(freqs[k]), phases[k]};
+    twin.set_carrier(k, true, gains[k] / 16384.0, freq_word(freqs[k]), phases[k]);
+    bench.tvalid[k] = true;
+  }
+  bench.armed = true;
+
+  std::mt19937 rng(7);
+  std::uniform_real_distribution<double> uniform(-0.2, 0.2);
+  std::vector<std::vector<Iq>> inputs(carriers);
+  for (int k = 0; k < carriers; ++k)
+    for (int n = 0; n < 4000; ++n) inputs[k].push_back(quantize(Complex(uniform(rng), uniform(rng))));
+  bench.source = [&](int k, uint64_t n) { return n < inputs[k].size() ? inputs[k][n] : Iq{}; };
+
+  std::vector<Complex> fixed;
+  uint32_t start_acc[carriers] = {};
+  for (int t = 0; t < 3 * 3900; ++t) {
+    bench.strobe = t == 0;
+    Beat b = bench.step();
+    // accumulator of NCO clock first slot + 13, for the twin's first sample
+    if (t == 2 + 13)
+      for (int k = 0; k < carriers; ++k) start_acc[k] = bench.duc.accumulator(k) - 2u * bench.cfg[k].freq;
+    if (b.valid) {
+      fixed.push_back(to_complex(b.sample[0]));
+      fixed.push_back(to_complex(b.sample[1]));
+    }
+  }
+  for (int k = 0; k < carriers; ++k) twin.set_accumulator(k, start_acc[k]);
+
+  std::vector<Complex> ideal;
+  for (size_t n = 0; ideal.size() < fixed.size(); ++n) {
+    std::vector<Complex> in(carriers);
+    for (int k = 0; k < carriers; ++k) in[k] = n < inputs[k].size() ? to_complex(inputs[k][n]) : Complex{};
+    for (const Complex &y : twin.slot(in)) ideal.push_back(y);
+  }
+
+  // error bound from the tables: rounding, coefficient quantization, oscillator
+  double hb_gain = 0.0, hb_quant = 0.0, x3_quant = 0.0;
+  for (int i = 0; i < duc::HB_TAPS; ++i) {
+    hb_gain += std::abs(duc::HB_COEF[i]) / 32768.0;
+    if (!quantized) hb_quant += std::abs(duc::HB_COEF[i] / 32768.0 - duc::HB_COEF_IDEAL[i]);
+  }
+  for (int p = 0; p < duc::X3_PHASES; ++p) {
+    double q = 0.0;
+    for (int i = 0; !quantized && i < duc::X3_PHASE_TAPS; ++i)
+      q += std::abs(duc::X3_COEF[3 * i + p] / 32768.0 - duc::X3_COEF_IDEAL[3 * i + p]);
+    x3_quant = std::max(x3_quant, q);
+  }
+  double nco_error = 0.0;
+  for (uint32_t phase = 0; phase < (1u << 17); ++phase) {
+    const Oscillator osc = nco_lookup(phase << 15);
+    for (double edge : {0.0, 1.0})
+      nco_error = std::max(nco_error, std::abs(Complex(osc.cos, osc.sin) / 32768.0 -
+                                               std::polar(1.0, 2.0 * M_PI / 131072.0 * (phase + edge))));
+  }
+  const double lsb = std::sqrt(0.5) / 32768.0;
+  double bound = 0.0;
+  for (int k = 0; k < carriers; ++k) {
+    const double x_max = 0.2 * std::sqrt(2.0) * gains[k] / 16384.0;
+    const double u_max = x_max * hb_gain;
+    const double y_max = u_max * x3_phase_gain();
+    const double e_x = lsb;
+    const double e_u = e_x * hb_gain + hb_quant * x_max + lsb;
+    const double e_y = e_u * x3_phase_gain() + x3_quant * u_max + lsb;
+    bound += e_y + y_max * nco_error;
+  }
+  bound += lsb;
+
+  // expected error power: independent uniform roundings and the oscillator's mean error
+  const std::vector<double> response = table_response();
+  double response_energy = 0.0, hb_energy = 0.0, x3_energy = 0.0, nco_power = 0.0;
+  for (double r : response) response_energy += r * r;
+  for (int i = 0; i < duc::HB_TAPS; ++i) hb_energy += std::pow(duc::HB_COEF[i] / 32768.0, 2);
+  for (int p = 0; p < duc::X3_PHASES; ++p) {
+    double e = 0.0;
+    for (int i = 0; i < duc::X3_PHASE_TAPS; ++i) e += std::pow(duc::X3_COEF[3 * i + p] / 32768.0, 2);
+    x3_energy += e / duc::X3_PHASES;
+  }
+  for (uint32_t phase = 0; phase < (1u << 17); ++phase) {
+    const Oscillator osc = nco_lookup(phase << 15);
+    for (double part : {0.125, 0.375, 0.625, 0.875})
+      nco_power += std::norm(Complex(osc.cos, osc.sin) / 32768.0 -
+                             std::polar(1.0, 2.0 * M_PI / 131072.0 * (phase + part))) / 4.0;
+  }
+  nco_power /= 131072.0;
+  const double rounding = 2.0 / 12.0 / (32768.0 * 32768.0);
+  double expected_power = rounding;
+  for (int k = 0; k < carriers; ++k) {
+    const double x_power = 2.0 * 0.04 / 3.0 * std::pow(gains[k] / 16384.0, 2);
+    const double u_power = (rounding * (hb_energy + 1.0) / 2.0 + rounding / 2.0);
+    expected_power += u_power * x3_energy + rounding + x_power * response_energy / 6.0 * nco_power;
+  }
+
+  double worst = 0.0, power = 0.0, error_power = 0.0;
+  Complex bias;
+  const size_t settle = 6 * 30;
+  for (size_t j = settle; j < fixed.size(); ++j) {
+    bias += fixed[j] - ideal[j];
+    const double error = std::abs(fixed[j] - ideal[j]);
+    worst = std::max(worst, error);
+    error_power += error * error;
+    power += std::norm(ideal[j]);
+  }
+  const size_t count = fixed.size() - settle;
+  const double rms = std::sqrt(error_power / count), expected_rms = std::sqrt(expected_power);
+  // round half up leaves no bias worth measuring, a truncation would leave half an LSB
+  bias /= double(count);
+  if (quantized)
+    check(std::abs(bias.real()) * 32768.0 < 0.1 && std::abs(bias.imag()) * 32768.0 < 0.1,
+          "float twin, fixed coefficients: no rounding bias",
+          format("mean error %.3f%+.3fj LSB, limit 0.1", bias.real() * 32768.0, bias.imag() * 32768.0));
+  if (quantized)
+    check(rms <= 1.25 * expected_rms, "float twin, fixed coefficients: error power as rounding predicts",
+          format("rms %.3f LSB, predicted %.3f LSB, limit 1.25 x", rms * 32768.0, expected_rms * 32768.0));
+  check(count > 20000 && worst <= bound,
+        quantized ? "float twin, fixed coefficients: fixed model within the rounding bound"
+                  : "float twin, design coefficients: fixed model within the quantization bound",
+        format("%zu samples, worst %.2f LSB, bound %.2f LSB, rms %.3f LSB, SNR %.1f dB", count,
+               worst * 32768.0, bound * 32768.0, std::sqrt(error_power / count) * 32768.0,
+               10.0 * std::log10(power / error_power)));
+}
+
+void test_fifo() {
+  DucBench bench(2);
+  bench.cfg[0] = CarrierConfig{true, 0x4000, 0, 0};
+  bench.cfg[1] = CarrierConfig{false, 0x4000, 0, 0};
+  bench.armed = true;
+  std::mt19937 rng(11);
+  std::bernoulli_distribution half(0.5);
+
+  int full_ready = 0, disabled_ready = 0, underflows = 0, disabled_underflows = 0;
+  uint64_t slots = 0, valid_pairs = 0, gaps = 0;
+  bool running = false;
+  for (int t = 0; t < 30000; ++t) {
+    bench.strobe = t == 0;
+    bench.tvalid[0] = t < 10 || half(rng);
+    bench.tvalid[1] = true;
+    const int level = bench.duc.fifo_level(0);
+    Beat b = bench.step();
+    if (bench.duc.events().tready[0] && level >= DucModel::FIFO_DEPTH) ++full_ready;
+    if (t > 10 && bench.duc.events().tready[1]) ++disabled_ready;
+    underflows += bench.duc.events().underflow[0];
+    disabled_underflows += bench.duc.events().underflow[1];
+    slots += bench.slot.slot_start;
+    if (b.valid) {
+      running = true;
+      ++valid_pairs;
+    } else if (running) {
+      ++gaps;
+    }
+  }
+  const uint64_t popped = slots - underflows;
+  check(full_ready == 0 && disabled_ready == 0 && disabled_underflows == 0,
+        "fifo: tready low when full and for a disabled carrier",
+        format("%d, %d, %d", full_ready, disabled_ready, disabled_underflows));
+  const int64_t balance = int64_t(bench.accepted[0]) - int64_t(popped) - bench.duc.fifo_level(0);
+  check(underflows == 0 && gaps == 0 && std::llabs(balance) <= 1,
+        "fifo: no underflow at half rate, every accepted beat consumed once, no output gap",
+        format("%llu accepted, %llu slots, level %d, %llu pairs", (unsigned long long)bench.accepted[0],
+               (unsigned long long)slots, bench.duc.fifo_level(0), (unsigned long long)valid_pairs));
+
+  // starved carrier: every slot after the FIFO runs dry underflows
+  DucBench starve(1);
+  starve.cfg[0] = CarrierConfig{true, 0x4000, 0, 0};
+  starve.armed = true;
+  int starve_slots = 0, starve_underflows = 0;
+  for (int t = 0; t < 300; ++t) {
+    starve.strobe = t == 0;
+    starve.tvalid[0] = t < 6;
+    starve.step();
+    starve_slots += starve.slot.slot_start;
+    starve_underflows += starve.duc.events().underflow[0];
+  }
+  // the pop of the last slot falls after the run
+  check(starve.accepted[0] == 4 && starve_underflows == starve_slots - 1 - 4,
+        "fifo: underflow pulse for each slot without a sample",
+        format("accepted %llu, %d slots, %d underflows", (unsigned long long)starve.accepted[0],
+               starve_slots, starve_underflows));
+}
+
+void test_enable() {
+  // a plan that disables a carrier closes and empties its FIFO, an armed enable opens it early
+  DucBench bench(1);
+  bench.cfg[0] = CarrierConfig{true, 0x4000, 0, 0};
+  bench.armed = true;
+  bench.tvalid[0] = true;
+  int64_t closed_at = -1, first_ready = -1;
+  bool stays_empty = true;
+  int level_before_take = -1;
+  for (int t = 0; t < 700; ++t) {
+    bench.strobe = t == 0 || t == 330 || t == 660;
+    if (t == 300) {
+      bench.cfg[0].enable = false;
+      bench.armed = true;
+    }
+    if (t == 600) {
+      bench.cfg[0].enable = true;
+      bench.armed = true;
+    }
+    bench.step();
+    const int level = bench.duc.fifo_level(0);
+    if (t > 332 && level == 0 && closed_at < 0) closed_at = t;
+    if (t > 340 && t < 600 && (level != 0 || bench.duc.events().tready[0])) stays_empty = false;
+    if (t >= 600 && bench.duc.events().tready[0] && first_ready < 0) first_ready = t;
+    if (t == 661) level_before_take = level;
+  }
+  // slot 332 takes the plan, the active enable falls in clock 334 and the FIFO empties at its end
+  check(closed_at == 334 && stays_empty, "enable: a disabling plan empties and closes the FIFO",
+        format("empty after clock %lld", (long long)closed_at));
+  check(first_ready == 602 && level_before_take == DucModel::FIFO_DEPTH,
+        "enable: an armed enable opens the port before its strobe",
+        format("tready from %lld, level %d at the strobe slot", (long long)first_ready, level_before_take));
+}
+
+void test_flush_plan() {
+  const uint32_t f1 = freq_word(3.0e6), f2 = freq_word(-71.0e6);
+  const int strobe = 300, slot = strobe + 2;
+  struct Case {
+    int flush_offset;
+    int64_t switch_clock;
+  };
+  // a flush up to 11 clocks after the taking slot moves the switch to the flush + 2
+  const Case cases[] = {{1, slot + 1 + 2}, {5, slot + 5 + 2}, {11, slot + 11 + 2}, {12, slot + 13}, {40, slot + 13}};
+  for (const Case &c : cases) {
+    DucBench bench(1);
+    bench.cfg[0] = CarrierConfig{true, 0x4000, f1, 0};
+    bench.armed = true;
+    bench.tvalid[0] = true;
+    for (int t = 0; t < 500; ++t) {
+      bench.strobe = t == 0 || t == strobe;
+      if (t == 200) {
+        bench.cfg[0].freq = f2;
+        bench.armed = true;
+      }
+      bench.flush = t >= slot + c.flush_offset && t < slot + c.flush_offset + 20;
+      bench.step();
+    }
+    // the first plan reaches the NCO in clock 2 + 13
+    uint32_t expect = 0;
+    for (int64_t t = 0; t < 500; ++t) expect += 2u * (t < 15 ? 0u : t < c.switch_clock ? f1 : f2);
+    const bool ok = bench.duc.accumulator(0) == expect;
+    check(ok, format("flush in flight: frequency switches at clock %lld for a flush at slot + %d",
+                     (long long)(c.switch_clock), c.flush_offset),
+          format("accumulator %08x, expected %08x", bench.duc.accumulator(0), expect));
+  }
+
+  // flush while armed: the plan waits for the first strobe slot after the flush
+  DucBench bench(1);
+  bench.cfg[0] = CarrierConfig{true, 0x4000, f1, 0};
+  bench.armed = true;
+  bench.tvalid[0] = true;
+  int64_t taken = -1;
+  for (int t = 0; t < 600; ++t) {
+    bench.strobe = t == 0 || t == 300 || t == 420;
+    if (t == 200) {
+      bench.cfg[0].freq = f2;
+      bench.armed = true;
+    }
+    bench.flush = t >= 290 && t < 310;
+    bench.step();
+    if (t > 10 && bench.duc.events().plan_taken) taken = t;
+  }
+  check(taken == 423, "flush while armed: plan taken at the first strobe after the flush",
+        format("taken in clock %lld", (long long)taken));
+}
+
+void test_plan() {
+  // constant input, so the output phase steps by the frequency word of each sample
+  DucBench bench(1);
+  const uint32_t f1 = freq_word(10.0e6), f2 = freq_word(-37.0e6);
+  const uint32_t p2 = 0x20000000u;
+  bench.cfg[0] = CarrierConfig{true, 0x4000, f1, 0};
+  bench.armed = true;
+  bench.tvalid[0] = true;
+  bench.source = [](int, uint64_t) { return quantize(Complex(0.5, 0.0)); };
+
+  const int strobe2 = 600;
+  int64_t flip_clock = -1, taken_clock = -1;
+  std::vector<std::pair<int, Beat>> beats;
+  for (int t = 0; t < 900; ++t) {
+    bench.strobe = t == 0 || t == strobe2;
+    if (t == 500) {
+      bench.cfg[0] = CarrierConfig{true, 0x2000, f2, p2};
+      bench.armed = true;
+    }
+    Beat b = bench.step();
+    if (t > 3 && bench.duc.events().plan_taken) taken_clock = t;
+    if (b.flip && t > 30) flip_clock = t;
+    beats.push_back({t, b});
+  }
+  const int64_t slot = strobe2 + 2;
+  check(taken_clock == slot + 1 && flip_clock == slot + DucModel::LATENCY,
+        "plan: taken at slot + 1, sym and flip at slot + 22",
+        format("taken %lld, flip %lld", (long long)taken_clock, (long long)flip_clock));
+
+  // phase step between consecutive samples, and the amplitude change of the gain
+  const double cycle = 4294967296.0;
+  auto step_of = [&](const Iq &a, const Iq &b) {
+    const double d = std::arg(to_complex(b) / to_complex(a)) / (2.0 * M_PI);
+    return d;
+  };
+  bool old_ok = true, new_ok = true, jump_ok = true;
+  const double expect_old = int32_t(f1) / cycle, expect_new = int32_t(f2) / cycle;
+  for (int t = int(flip_clock) - 60; t < int(flip_clock) + 200; ++t) {
+    const Beat &b = beats[t].second;
+    const Beat &prev = beats[t - 1].second;
+    const double inner = step_of(b.sample[0], b.sample[1]);
+    const double across = step_of(prev.sample[1], b.sample[0]);
+    if (t < flip_clock) {
+      old_ok = old_ok && std::abs(inner - expect_old) < 1e-3 && std::abs(across - expect_old) < 1e-3;
+    } else if (t == flip_clock) {
+      // the accumulator step into the marked pair still uses the old word
+      const double jump = std::remainder(across - expect_old - p2 / cycle, 1.0);
+      jump_ok = std::abs(inner - expect_new) < 1e-3 && std::abs(jump) < 1e-3;
+    } else if (t > flip_clock + 30) {
+      new_ok = new_ok && std::abs(inner - expect_new) < 1e-3 && std::abs(across - expect_new) < 1e-3;
+    }
+  }
+  check(old_ok && jump_ok && new_ok, "plan: frequency and phase change at the marked pair",
+        format("before %d, at marker %d, after %d", old_ok, jump_ok, new_ok));
+}
+
+void test_flush() {
+  DucBench bench(1);
+  bench.cfg[0] = CarrierConfig{true, 0x4000, freq_word(5.0e6), 0};
+  bench.armed = true;
+  bench.tvalid[0] = true;
+  bench.source = [](int, uint64_t) { return quantize(Complex(0.3, 0.1)); };
+  const int flush_on = 400, flush_off = 450;
+  int64_t invalid_from = -1, valid_again = -1, first_slot_after = -1;
+  bool ready_ok = true;
+  uint32_t acc_before = 0;
+  for (int t = 0; t < 700; ++t) {
+    bench.strobe = t == 0;
+    bench.flush = t >= flush_on && t < flush_off;
+    if (t == flush_on) acc_before = bench.duc.accumulator(0);
+    Beat b = bench.step();
+    if (t >= flush_on && t <= flush_off && bench.duc.events().tready[0]) ready_ok = false;
+    if (t > flush_on && !b.valid && invalid_from < 0) invalid_from = t;
+    if (t > flush_off && b.valid && valid_again < 0) valid_again = t;
+    if (t >= flush_off && bench.slot.slot_start && first_slot_after < 0) first_slot_after = t;
+  }
+  const uint32_t expect_acc = acc_before + uint32_t(300) * 2u * freq_word(5.0e6);
+  check(ready_ok && invalid_from == flush_on + 2 && valid_again == first_slot_after + DucModel::LATENCY,
+        "flush: tready low, valid low from t + 2, back at the first valid slot + 22",
+        format("invalid %lld, valid %lld, slot %lld", (long long)invalid_from, (long long)valid_again,
+               (long long)first_slot_after));
+  check(bench.duc.accumulator(0) == expect_acc, "flush: NCO accumulator keeps running",
+        format("%08x", bench.duc.accumulator(0)));
+}
+
+// capture of the fixed model, judged by the same script that judges the RTL capture
+void test_spectrum(double input_hz, double nco_hz, const char *name) {
+  DucBench bench(1);
+  bench.cfg[0] = CarrierConfig{true, 0x4000, freq_word(nco_hz), 0x1234567u};
+  bench.armed = true;
+  bench.tvalid[0] = true;
+  bench.source = [&](int, uint64_t n) {
+    return quantize(0.7 * std::polar(1.0, 2.0 * M_PI * input_hz / 122.88e6 * double(n)));
+  };
+  const std::string path = work_dir + "/duc_capture_" + name + ".txt";
+  std::ofstream file(path);
+  int written = 0;
+  for (int t = 0; written < 33000; ++t) {
+    bench.strobe = t == 0;
+    Beat b = bench.step();
+    if (b.valid) {
+      file << format("%016llx\n", (unsigned long long)pack_pair(b));
+      ++written;
+    }
+  }
+  file.close();
+
+  if (spectrum_script.empty()) {
+    check(false, std::string("spectrum ") + name, "no --spectrum script given");
+    return;
+  }
+  const double expect = input_hz + nco_hz;
+  const std::string command = "python3 " + spectrum_script + " " + path + " --skip 512 --expect-hz=" +
+                              format("%.1f", expect) + " > " + path + ".log 2>&1";
+  const int status = std::system(command.c_str());
+  std::ifstream log(path + ".log");
+  std::string line, text;
+  while (std::getline(log, line)) {
+    if (line.rfind("pass", 0) == 0 || line.rfind("FAIL", 0) == 0 || line.rfind("carrier", 0) == 0 ||
+        line.rfind("duc_spectrum", 0) == 0)
+      text += "\n    " + line;
+  }
+  check(status == 0, std::string("spectrum ") + name + ": images and NCO spurs of the model output", text);
+
+  // the script must also reject a capture with an image added at -60 dBc
+  if (status == 0) {
+    std::ifstream in(path);
+    std::ofstream bad(path + ".bad");
+    const double image_hz = expect + 122.88e6;
+    int beat = 0;
+    while (std::getline(in, line)) {
+      Beat b;
+      const uint64_t word = std::stoull(line, nullptr, 16);
+      b.sample[0] = unpack_iq(uint32_t(word));
+      b.sample[1] = unpack_iq(uint32_t(word >> 32));
+      for (int lane = 0; lane < 2; ++lane) {
+        const Complex image =
+            0.7 * 1e-3 * std::polar(1.0, 2.0 * M_PI * image_hz / 737.28e6 * double(2 * beat + lane));
+        b.sample[lane] = quantize(to_complex(b.sample[lane]) + image);
+      }
+      bad << format("%016llx\n", (unsigned long long)pack_pair(b));
+      ++beat;
+    }
+    bad.close();
+    const int rejected =
+        std::system(("python3 " + spectrum_script + " " + path + ".bad --skip 512 > /dev/null 2>&1").c_str());
+    check(rejected != 0, std::string("spectrum ") + name + ": script rejects a -60 dBc image");
+  }
+}
+
+void test_memory() {
+  DfeModel model(Sizes{2, 2, 2, 2, 2});
+  uint32_t data = 0;
+  const uint32_t lut = 0x4000u + 0x400u + 4u * 17u;
+  const uint32_t pulse = 0x10000u + 0x800u + 0x200u + 4u * 100u;
+  const int write_lut = model.axi_access(lut, true, 0x12345678u, 0xf, 2, nullptr);
+  const int write_pulse = model.axi_access(pulse, true, 0x0badcafeu, 0xf, 2, nullptr);
+  model.reset();
+  const int read_lut = model.axi_access(lut, false, 0, 0xf, 2, &data);
+  const uint32_t lut_data = data;
+  const int read_pulse = model.axi_access(pulse, false, 0, 0xf, 2, &data);
+  const uint32_t pulse_data = data;
+  const int missing = model.axi_access(0x4000u + 0x400u * 2u, false, 0, 0xf, 2, &data);
+  check(write_lut == AXI_OKAY && write_pulse == AXI_OKAY && read_lut == AXI_OKAY && read_pulse == AXI_OKAY &&
+            lut_data == 0x12345678u && pulse_data == 0x0badcafeu && missing == AXI_DECERR,
+        "memory: shadow words survive a full reset, a missing branch answers DECERR",
+        format("LUT %08x, pulse %08x, responses %d %d %d %d %d", lut_data, pulse_data, write_lut, write_pulse,
+               read_lut, read_pulse, missing));
+}
+
+void test_top(const Sizes &sizes) {
+  DfeModel model(sizes);
+  const std::vector<std::string> missing = model.stand_ins();
+  std::string names;
+  for (const auto &n : missing) names += n + " ";
+  if (!missing.empty()) {
+    // a stand-in must refuse to run where its unit is active
+    bool threw = false;
+    try {
+      DfeInputs in;
+      in.tdd_dl_en = true;
+      for (int t = 0; t < 200; ++t) {
+        in.symbol_strobe = t == 0;
+        model.step(in);
+      }
+    } catch (const ModelIncomplete &) {
+      threw = true;
+    }
+    std::printf("note: units without a model: %s\n", names.c_str());
+    check(threw, "top: stand-ins refuse to run with their unit active", names);
+    return;
+  }
+
+  // one carrier through the register file, every later unit at its reset setting (bypass, unity)
+  auto apb_write = [&](uint16_t addr, uint32_t data) {
+    DfeInputs in;
+    in.tdd_dl_en = true;
+    in.apb = ApbReq{true, true, addr, data, 0xf};
+    return model.step(in).apb.slverr;
+  };
+  const uint32_t base = 0x1000u;
+  bool refused = apb_write(base + 0x040u, (0x4000u << 16) | 1u);
+  refused = apb_write(base + 0x044u, freq_word(23.0e6)) || refused;
+  refused = apb_write(base + 0x010u, 1u) || refused;
+
+  std::mt19937 rng(3);
+  std::uniform_int_distribution<int> value(-12000, 12000);
+  std::bernoulli_distribution jitter(0.6);
+  DfeInputs in;
+  in.tdd_dl_en = true;
+  std::vector<Iq> duc_samples, dac_samples;
+  int valid_clocks = 0, accepted = 0, slots = 0;
+  const int total = 6000;
+  Iq next{int16_t(value(rng)), int16_t(value(rng))};
+  for (int t = 0; t < total; ++t) {
+    in.symbol_strobe = t == 0;
+    in.car_tvalid[0][0] = jitter(rng);
+    in.car_tdata[0][0] = pack_iq(next);
+    const DfeOutputs out = model.step(in);
+    if (in.car_tvalid[0][0] && out.car_tready[0][0]) {
+      ++accepted;
+      next = Iq{int16_t(value(rng)), int16_t(value(rng))};
+    }
+    slots += model.timing().slot_start;
+    bool every_chain = true;
+    for (int c = 0; c < sizes.chains; ++c) every_chain = every_chain && out.dac_tvalid[c];
+    valid_clocks += every_chain;
+    const Beat &duc = model.chain(0).ports().duc_out;
+    duc_samples.push_back(duc.sample[0]);
+    duc_samples.push_back(duc.sample[1]);
+    dac_samples.push_back(unpack_iq(uint32_t(out.dac_tdata[0])));
+    dac_samples.push_back(unpack_iq(uint32_t(out.dac_tdata[0] >> 32)));
+  }
+
+  // the output conditioner adds one sample at zero delay
+  const int delay = 2 * model.chain(0).back_end_latency() + 1;
+  size_t first = 0;
+  while (first < duc_samples.size() && duc_samples[first] == Iq{}) ++first;
+  int mismatches = 0, compared = 0;
+  for (size_t j = first + delay + 16; j < dac_samples.size(); ++j, ++compared)
+    if (dac_samples[j] != duc_samples[j - delay]) ++mismatches;
+  check(!refused && compared > 2000 && mismatches == 0,
+        format("top %d/%d/%d/%d/%d: bypassed chain carries the upconverter output to the DAC port", sizes.chains,
+               sizes.carriers, sizes.stages, sizes.generators, sizes.branches),
+        format("delay %d samples, %d compared, %d differ", delay, compared, mismatches));
+
+  // beats taken minus slots served is what the FIFO holds, the last pop may still be due
+  uint32_t underflows = 0;
+  const bool counter = model.regs().peek(uint16_t(base + 0x180u), &underflows);
+  const int held = accepted - (slots - int(underflows));
+  check(counter && valid_clocks == total && held >= -1 && held <= DucModel::FIFO_DEPTH,
+        format("top %d/%d/%d/%d/%d: DAC tvalid every clock, carrier beats consumed one per slot", sizes.chains,
+               sizes.carriers, sizes.stages, sizes.generators, sizes.branches),
+        format("%d clocks valid, %d accepted, %d slots, %u underflows", valid_clocks, accepted, slots,
+               underflows));
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  std::string result_file;
+  for (int i = 1; i + 1 < argc; i += 2) {
+    const std::string option = argv[i];
+    if (option == "--work") work_dir = argv[i + 1];
+    else if (option == "--spectrum") spectrum_script = argv[i + 1];
+    else if (option == "--result") result_file = argv[i + 1];
+    else {
+      std::fprintf(stderr, "unknown option %s\n", option.c_str());
+      return 2;
+    }
+  }
+
+  const std::vector<std::pair<const char *, std::function<void()>>> tests = {
+      {"timing", test_timing},
+      {"nco", test_nco},
+      {"impulse", test_impulse},
+      {"float twin", [] { test_float_twin(false); }},
+      {"float twin quantized", [] { test_float_twin(true); }},
+      {"fifo", test_fifo},
+      {"plan", test_plan},
+      {"enable", test_enable},
+      {"flush plan", test_flush_plan},
+      {"flush", test_flush},
+      {"spectrum centre", [] { test_spectrum(10.1e6, 60.0e6, "centre"); }},
+      {"spectrum edge", [] { test_spectrum(-49.0e6, -150.0e6, "edge"); }},
+      {"memory", test_memory},
+      {"top reduced", [] { test_top(Sizes{2, 2, 3, 2, 2}); }},
+      {"top shipped", [] { test_top(Sizes{}); }},
+      {"top smallest", [] { test_top(Sizes{1, 1, 1, 1, 1}); }},
+  };
+  for (const auto &test : tests) {
+    try {
+      test.second();
+    } catch (const std::exception &error) {
+      check(false, test.first, std::string("exception: ") + error.what());
+    }
+  }
+
+  const std::string summary = format("%d passed, %d failed", checks_passed, checks_failed);
+  std::printf("%s\n", summary.c_str());
+  for (const auto &name : failures) std::printf("failed: %s\n", name.c_str());
+  if (!result_file.empty()) {
+    std::ofstream out(result_file);
+    out << summary << "\n";
+    if (!out) {
+      std::fprintf(stderr, "cannot write %s\n", result_file.c_str());
+      return 1;
+    }
+  }
+  return checks_failed == 0 ? 0 : 1;
+}

@@ -1,0 +1,101 @@
+#!/usr/bin/env python3
+"""Crest-factor target: the OFDM stimulus through three RTL CFR stages at the operating point."""
+
+import argparse
+import json
+import os
+import subprocess
+import sys
+
+import numpy as np
+
+sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import ofdm_metrics  # noqa: E402
+
+TARGET_NAME = "cfr-crest-factor"
+
+
+def known_target(path):
+    if not os.path.exists(path):
+        return False
+    with open(path) as handle:
+        return any(line.startswith(f"target|{TARGET_NAME}|") for line in handle)
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--point", required=True, help="operating point json")
+    parser.add_argument("--rtl", required=True, help="three-stage rtl runner")
+    parser.add_argument("--twin", required=True, help="floating-point cfr runner")
+    parser.add_argument("--work", required=True)
+    parser.add_argument("--known-issues", default="")
+    args = parser.parse_args()
+
+    with open(args.point) as handle:
+        point = json.load(handle)
+    stimulus = point["stimulus"]
+    pulse = os.path.join(os.path.dirname(args.point), point["pulse"]["file"])
+    thresholds = ",".join(str(t) for t in point["thresh"])
+    os.makedirs(args.work, exist_ok=True)
+
+    subprocess.run([sys.executable, os.path.join(os.path.dirname(__file__), "gen_ofdm.py"),
+                    "--out", args.work, "--seed", str(stimulus["seed"]), "--slots", str(stimulus["slots"]),
+                    "--backoff-db", str(stimulus["backoff_db"]),
+                    "--centres-mhz=" + ",".join(str(c) for c in stimulus["centres_mhz"])],
+                   check=True, stdout=subprocess.DEVNULL)
+    stimulus_path = os.path.join(args.work, "stimulus.bin")
+    ideal = np.load(os.path.join(args.work, "ideal.npz"))
+
+    rtl_out = os.path.join(args.work, "rtl_out.bin")
+    rtl = subprocess.run([args.rtl, "+verilator+rand+reset+2", "--stimulus", stimulus_path, "--pulse", pulse,
+                          "--out", rtl_out, "--thresh", thresholds, "--window", str(point["window"])],
+                         capture_output=True, text=True)
+    sys.stderr.write(rtl.stderr)
+    try:
+        rtl_stats = json.loads(rtl.stdout.strip().splitlines()[-1])
+    except (IndexError, json.JSONDecodeError):
+        print(f"cfr-target: FAIL, the rtl run printed no statistics (exit {rtl.returncode})")
+        return 1
+
+    figures = {"input": ofdm_metrics.measure(ofdm_metrics.load_signal(stimulus_path), ideal),
+               "rtl": ofdm_metrics.measure(ofdm_metrics.load_signal(rtl_out), ideal)}
+    for name, generators in (("twin", point["generators"]), ("twin_unlimited", 0)):
+        twin_out = os.path.join(args.work, f"{name}_out.bin")
+        subprocess.run([args.twin, "--in", stimulus_path, "--out", twin_out, "--pulse", pulse,
+                        "--thresh", thresholds, "--window", str(point["window"]),
+                        "--generators", str(generators)], check=True, stdout=subprocess.DEVNULL)
+        figures[name] = ofdm_metrics.measure(ofdm_metrics.load_signal(twin_out), ideal)
+
+    print(f"rtl run: {rtl_stats['clocks']} clocks in {rtl_stats['seconds']} s, "
+          f"{rtl_stats['model_mismatches']} differences from the bit-exact model, "
+          f"{rtl_stats['invariant_checks']} samples checked against the output bound")
+    for stage in rtl_stats["stages"]:
+        print(f"  stage threshold {stage['thresh']}: {stage['peaks']} peaks, {stage['dropped']} dropped, "
+              f"{stage['saturated']} saturated samples, {stage['invariant_violations']} samples over the "
+              f"output bound")
+    print(f"{'signal':16s} {'PAPR dB':>8s} {'EVM 0 %':>8s} {'EVM 1 %':>8s} {'ACLR dB':>8s}")
+    for name, value in figures.items():
+        print(f"{name:16s} {value['papr_db']:8.3f} {value['evm_pct'][0]:8.2f} {value['evm_pct'][1]:8.2f} "
+              f"{value['aclr_db']:8.1f}")
+
+    rtl_fig = figures["rtl"]
+    papr_ok = rtl_fig["papr_db"] <= point["papr_target_db"]
+    evm_ok = max(rtl_fig["evm_pct"]) <= point["evm_target_pct"]
+    run_ok = rtl.returncode == 0 and rtl_stats["model_mismatches"] == 0
+    verdict = "PASS" if papr_ok and evm_ok else "MISS"
+    print(f"cfr-target: {verdict} PAPR {rtl_fig['papr_db']:.3f} dB at 0.01% CCDF (target <= "
+          f"{point['papr_target_db']}), EVM {rtl_fig['evm_pct'][0]:.2f}% / {rtl_fig['evm_pct'][1]:.2f}% "
+          f"per carrier (target <= {point['evm_target_pct']}%)")
+    if not run_ok:
+        print("cfr-target: FAIL, the rtl run differs from the bit-exact model or ended in error")
+        return 1
+    if verdict == "MISS":
+        if args.known_issues and known_target(args.known_issues):
+            print(f"cfr-target: the miss is listed as a known issue ({TARGET_NAME})")
+            return 0
+        return 1
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
