@@ -15,7 +15,7 @@ export TMPDIR := /tmp
 
 RESULTS := $(BUILD)/results
 
-.PHONY: all lint lint-verilator lint-slang elab test clean
+.PHONY: all lint lint-verilator lint-slang elab test synth clean
 
 all: lint elab test
 
@@ -38,9 +38,10 @@ include dv/unit/cfr/cfr.mk
 include dv/unit/dpd/dpd.mk
 include dv/tb/tb.mk
 include dv/scripts/duc.mk
+include dv/unit/oc/oc.mk
 
 # every suite writes one "N passed, N failed" line into its results file
-TEST_SUITES := duc-tables-check model-test cfr-unit dpd-unit tb-test tb-smoke
+TEST_SUITES := duc-tables-check model-test cfr-unit dpd-unit oc-unit tb-test tb-smoke
 
 test:
 	rm -rf $(RESULTS)
@@ -52,6 +53,10 @@ test:
 	done; \
 	cat $(RESULTS)/*.txt | awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } END { printf "test: %d passed, %d failed\n", p, f; exit (f > 0) }' || status=1; \
 	exit $$status
+
+# unit synthesis and timing, outside CI
+synth:
+	$(MAKE) -C syn synth BUILD=$(abspath $(BUILD))/syn
 
 clean:
 	rm -rf $(BUILD)

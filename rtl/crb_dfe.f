@@ -1,4 +1,6 @@
 pkg/crb_pkg.sv
+common/crb_ram_1rw_array.sv
+common/crb_ram_1r1w_array.sv
 common/crb_ram_1rw.sv
 common/crb_ram_1r1w.sv
 -F duc/crb_duc.f

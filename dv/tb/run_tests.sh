@@ -1,0 +1,57 @@
+#!/usr/bin/env bash
+# usage: run_tests.sh BINARY TEST_LIST LOG_DIR [JOBS]
+# Each list line is "name seed [timeout seconds]". A test without a RESULT line failed.
+set -u
+binary=$1
+list=$2
+logs=$3
+jobs=${4:-8}
+suite=tb
+here=$(dirname "${BASH_SOURCE[0]}")
+source "$here/known_issues.sh"
+
+mkdir -p "$logs"
+rm -f "$logs"/*.log
+
+run_one() {
+  local binary=$1 logs=$2 name=$3 seed=$4 limit=${5:-900}
+  local log="$logs/$name.$seed.log"
+  local start=$SECONDS
+  timeout "$limit" "$binary" +test="$name" +seed="$seed" +verilator+rand+reset+2 > "$log" 2>&1
+  local status=$?
+  [ $status -eq 124 ] && echo "RESULT $name seed=$seed FAIL wall-clock time-out after ${limit}s" >> "$log"
+  echo "TIME $name seed=$seed $((SECONDS - start))s" >> "$log"
+}
+export -f run_one
+
+grep -v '^[[:space:]]*\(#\|$\)' "$list" |
+  xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "${4:-}"' "$binary" "$logs"
+
+passed=0
+failed=0
+while read -r name seed _; do
+  log="$logs/$name.$seed.log"
+  line=$(grep -m1 "^RESULT $name seed=$seed " "$log" 2>/dev/null)
+  time=$(grep -m1 "^TIME " "$log" 2>/dev/null | awk '{print $4}')
+  if [ -z "$line" ]; then
+    line="RESULT $name seed=$seed FAIL no result line (crash), see $log"
+  fi
+  if [[ $line == *" PASS "* ]]; then
+    passed=$((passed + 1))
+    if reason=$(known_issue "$suite" "$name"); then
+      echo "PASS   $name seed=$seed $time (listed as a known issue: $reason)"
+    else
+      echo "PASS   $name seed=$seed $time"
+    fi
+  elif reason=$(known_issue "$suite" "$name"); then
+    echo "KNOWN  $name seed=$seed $time ${line#*FAIL } (known issue: $reason)"
+  else
+    failed=$((failed + 1))
+    echo "FAIL   $name seed=$seed $time ${line#*FAIL }"
+  fi
+done < <(grep -v '^[[:space:]]*\(#\|$\)' "$list")
+
+summary="$passed passed, $failed failed"
+echo "$summary"
+[ -n "${RESULT_FILE:-}" ] && echo "$summary" > "$RESULT_FILE"
+[ "$failed" -eq 0 ]

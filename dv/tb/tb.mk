@@ -1,0 +1,42 @@
+BUILD ?= build
+TB_DIR := $(BUILD)/tb
+TB_JOBS ?= 8
+TB_VERILATOR ?= verilator
+
+TB_SOURCES := $(abspath dv/tb/tb_main.cpp dv/tb/tb_env.cpp dv/tb/tb_tests.cpp \
+  $(filter-out %/test_model.cpp,$(wildcard dv/model/crb_model_*.cpp)))
+
+TB_VFLAGS := --cc --exe --build -j $(TB_JOBS) --assert --x-initial unique --x-assign unique \
+  -Wno-fatal -Wno-lint -Wno-style --top-module crb_dfe_top -o Vtb
+
+# chains carriers stages generators branches
+TB_REDUCED := 2 2 3 2 3
+TB_SHIPPED := 4 4 3 8 12
+
+tb_params = -GNUM_CHAINS=$(1) -GNUM_CARRIERS=$(2) -GNUM_STAGES=$(3) -GNUM_GENERATORS=$(4) -GNUM_BRANCHES=$(5) \
+  -CFLAGS "-std=c++17 -O2 -DTB_CHAINS=$(1) -DTB_CARRIERS=$(2) -DTB_STAGES=$(3) -DTB_GENERATORS=$(4) \
+  -DTB_BRANCHES=$(5) -I$(abspath dv/model) -I$(abspath sw) -I$(abspath dv/tb)"
+
+.PHONY: tb-build tb-build-reduced tb-build-shipped tb-test tb-smoke tb-throughput
+
+tb-build: tb-build-reduced tb-build-shipped
+
+tb-build-reduced:
+	mkdir -p $(TB_DIR)/reduced
+	$(TB_VERILATOR) $(TB_VFLAGS) -Mdir $(TB_DIR)/reduced $(call tb_params,$(word 1,$(TB_REDUCED)),$(word 2,$(TB_REDUCED)),$(word 3,$(TB_REDUCED)),$(word 4,$(TB_REDUCED)),$(word 5,$(TB_REDUCED))) \
+	  -F rtl/crb_dfe.f $(TB_SOURCES) > $(TB_DIR)/reduced/build.log 2>&1 || (tail -40 $(TB_DIR)/reduced/build.log; exit 1)
+
+# the shipped build is large, so it is compiled with threads and simulated with four
+tb-build-shipped:
+	mkdir -p $(TB_DIR)/shipped
+	$(TB_VERILATOR) $(TB_VFLAGS) --threads 4 -Mdir $(TB_DIR)/shipped $(call tb_params,$(word 1,$(TB_SHIPPED)),$(word 2,$(TB_SHIPPED)),$(word 3,$(TB_SHIPPED)),$(word 4,$(TB_SHIPPED)),$(word 5,$(TB_SHIPPED))) \
+	  -F rtl/crb_dfe.f $(TB_SOURCES) > $(TB_DIR)/shipped/build.log 2>&1 || (tail -40 $(TB_DIR)/shipped/build.log; exit 1)
+
+tb-test: tb-build-reduced
+	RESULT_FILE=$(RESULT_FILE) dv/tb/run_tests.sh $(TB_DIR)/reduced/Vtb dv/tb/tests_reduced.txt $(TB_DIR)/logs $(TB_JOBS)
+
+tb-smoke: tb-build-shipped
+	RESULT_FILE=$(RESULT_FILE) dv/tb/run_tests.sh $(TB_DIR)/shipped/Vtb dv/tb/tests_shipped.txt $(TB_DIR)/logs-shipped 1
+
+tb-throughput: tb-build-reduced
+	RESULT_FILE=$(RESULT_FILE) dv/tb/run_tests.sh $(TB_DIR)/reduced/Vtb dv/tb/tests_throughput.txt $(TB_DIR)/logs 1

@@ -1,0 +1,69 @@
+CFR_BUILD := $(BUILD)/cfr
+CFR_RTL := rtl/pkg/crb_pkg.sv $(wildcard rtl/common/*.sv) -F rtl/cfr/crb_cfr.f
+CFR_VFLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique -Wno-fatal \
+  -O2 -j $(JOBS) -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model)"
+CFR_PULSE := dv/tests/cases/cfr_pulse_2x100.hex
+CFR_POINT := dv/tests/cases/cfr_operating_point.json
+CFR_KNOWN := dv/tests/known_issues.txt
+CFR_BUILD_FAILED := 0 passed, 1 failed
+
+.PHONY: cfr-unit cfr-target cfr-sweep
+
+CFR_UNIT_DEPS := dv/unit/cfr/tb_cfr.cpp dv/unit/cfr/crb_cfr_tb_top.sv dv/model/crb_model_cfr.cpp \
+  dv/model/crb_model_cfr.h $(wildcard rtl/cfr/*.sv) rtl/pkg/crb_pkg.sv
+
+# stage 0 at the shipped size, and the last stage with two generators
+CFR_STAGE_8 := 0
+CFR_STAGE_2 := 2
+
+$(CFR_BUILD)/unit_g8/Vcrb_cfr_tb_top $(CFR_BUILD)/unit_g2/Vcrb_cfr_tb_top: $(CFR_BUILD)/unit_g%/Vcrb_cfr_tb_top: $(CFR_UNIT_DEPS)
+	mkdir -p $(@D)
+	$(VERILATOR) $(CFR_VFLAGS) -Mdir $(@D) --top-module crb_cfr_tb_top -GNUM_GENERATORS=$* -GSTAGE=$(CFR_STAGE_$*) \
+	  $(CFR_RTL) dv/unit/cfr/crb_cfr_tb_top.sv \
+	  $(abspath dv/unit/cfr/tb_cfr.cpp) $(abspath dv/model/crb_model_cfr.cpp) > $(@D)/build.log 2>&1 \
+	  || { tail -30 $(@D)/build.log; exit 1; }
+
+cfr-unit:
+	@mkdir -p $(CFR_BUILD)
+	@if ! $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(CFR_BUILD)/unit_g8/Vcrb_cfr_tb_top $(CFR_BUILD)/unit_g2/Vcrb_cfr_tb_top; then \
+	  echo "cfr-unit: build failed"; \
+	  $(if $(RESULT_FILE),echo "$(CFR_BUILD_FAILED)" > $(RESULT_FILE);) exit 1; fi
+	@$(PYTHON) dv/scripts/gen_ofdm.py --out $(CFR_BUILD)/ofdm --slots 1 > /dev/null || echo "cfr-unit: no OFDM stimulus"
+	@status=0; \
+	for size in 8 2; do \
+	  rm -f $(CFR_BUILD)/unit_g$$size/result.txt; \
+	  stage=$$( [ $$size = 8 ] && echo $(CFR_STAGE_8) || echo $(CFR_STAGE_2) ); \
+	  $(CFR_BUILD)/unit_g$$size/Vcrb_cfr_tb_top +verilator+rand+reset+2 --generators $$size --stage $$stage \
+	    $$( [ $$size = 8 ] || echo "--suffix _g$$size" ) --pulse $(CFR_PULSE) --known-issues $(CFR_KNOWN) \
+	    --stimulus $(CFR_BUILD)/ofdm/stimulus.bin \
+	    --result-file $(CFR_BUILD)/unit_g$$size/result.txt || status=1; \
+	  [ -s $(CFR_BUILD)/unit_g$$size/result.txt ] || { echo "0 passed, 1 failed" > $(CFR_BUILD)/unit_g$$size/result.txt; status=1; }; \
+	done; \
+	line=$$(cat $(CFR_BUILD)/unit_g8/result.txt $(CFR_BUILD)/unit_g2/result.txt | \
+	  awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } END { printf "%d passed, %d failed", p, f }'); \
+	echo "cfr-unit: $$line"; \
+	$(if $(RESULT_FILE),echo "$$line" > $(RESULT_FILE);) \
+	exit $$status
+
+$(CFR_BUILD)/target/Vcrb_cfr_target_top: dv/unit/cfr/tb_cfr_target.cpp dv/unit/cfr/crb_cfr_target_top.sv \
+    dv/model/crb_model_cfr.cpp dv/model/crb_model_cfr.h $(wildcard rtl/cfr/*.sv) rtl/pkg/crb_pkg.sv
+	mkdir -p $(CFR_BUILD)/target
+	$(VERILATOR) $(CFR_VFLAGS) -Mdir $(CFR_BUILD)/target --top-module crb_cfr_target_top \
+	  $(CFR_RTL) dv/unit/cfr/crb_cfr_target_top.sv \
+	  $(abspath dv/unit/cfr/tb_cfr_target.cpp) $(abspath dv/model/crb_model_cfr.cpp) \
+	  > $(CFR_BUILD)/target/build.log 2>&1 || { tail -30 $(CFR_BUILD)/target/build.log; exit 1; }
+
+$(CFR_BUILD)/crb_float_cfr_run: dv/model/crb_float_cfr.cpp dv/model/crb_float_cfr.h dv/model/crb_float_cfr_run.cpp
+	mkdir -p $(CFR_BUILD)
+	$(CXX) -O2 -std=c++17 -o $@ dv/model/crb_float_cfr.cpp dv/model/crb_float_cfr_run.cpp
+
+cfr-target: $(CFR_BUILD)/target/Vcrb_cfr_target_top $(CFR_BUILD)/crb_float_cfr_run
+	$(PYTHON) dv/scripts/cfr_target.py --point $(CFR_POINT) --rtl $(CFR_BUILD)/target/Vcrb_cfr_target_top \
+	  --twin $(CFR_BUILD)/crb_float_cfr_run --work $(CFR_BUILD)/target/run --known-issues $(CFR_KNOWN)
+
+# the sweep that chose the operating point, outside CI
+cfr-sweep: $(CFR_BUILD)/crb_float_cfr_run
+	$(PYTHON) dv/scripts/gen_ofdm.py --out $(CFR_BUILD)/sweep >/dev/null
+	$(PYTHON) dv/scripts/cfr_sweep.py --tool $(CFR_BUILD)/crb_float_cfr_run --stimulus-dir $(CFR_BUILD)/sweep \
+	  --work $(CFR_BUILD)/sweep/points --last-db 7.38,7.41,7.44,7.47 --step-db 0.1,0.2,0.3 --windows 2,4,8,16 \
+	  --betas 3,4,5 --bw-scales 1.0,1.01 --generators 8,0

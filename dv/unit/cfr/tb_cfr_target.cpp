@@ -1,0 +1,246 @@
+#include <chrono>
+#include <cmath>
+#include <cstdint>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <fstream>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "Vcrb_cfr_target_top.h"
+#include "crb_model_cfr.h"
+#include "verilated.h"
+
+using namespace crb;
+
+namespace {
+
+constexpr int kStages = 3;
+constexpr int kGenerators = 8;
+
+struct Run {
+  std::unique_ptr<VerilatedContext> context;
+  std::unique_ptr<Vcrb_cfr_target_top> dut;
+  std::vector<std::unique_ptr<CfrStageModel>> models;
+  uint16_t thresh[kStages] = {};
+  int window = 8;
+  long long clock = 0;
+  long long mismatches = 0;
+  long long peaks[kStages] = {};
+  long long drops[kStages] = {};
+  long long saturations[kStages] = {};
+  long long refused = 0;
+  long long bound_checks = 0;
+  long long bound_violations[kStages] = {};
+
+  void tick() {
+    context->timeInc(1);
+    dut->i_clk = 1;
+    dut->eval();
+    context->timeInc(1);
+    dut->i_clk = 0;
+    dut->eval();
+  }
+
+  // one clock on the rtl and on the three stage models
+  Beat step(const Beat &in, bool inflight, bool lock, const MemReq &req) {
+    dut->i_valid = in.valid;
+    dut->i_sym = in.sym;
+    dut->i_flip = in.flip;
+    dut->i_sample0 = pack_iq(in.sample[0]);
+    dut->i_sample1 = pack_iq(in.sample[1]);
+    dut->i_window = window;
+    for (int s = 0; s < kStages; ++s) {
+      dut->i_thresh = (dut->i_thresh & ~(uint64_t(0xffff) << (16 * s))) | (uint64_t(thresh[s]) << (16 * s));
+    }
+    dut->i_plan_inflight = inflight;
+    dut->i_plan_lock = lock;
+    dut->i_req_valid = req.valid;
+    dut->i_req_write = req.write;
+    dut->i_req_addr = req.addr;
+    dut->i_req_wdata = req.wdata;
+    dut->eval();
+
+    Beat beat = in;
+    for (int s = 0; s < kStages; ++s) {
+      CfrStageModel &model = *models[s];
+      model.set_thresh(thresh[s]);
+      model.set_config(CfrConfig{false, window});
+      model.set_plan(inflight, lock);
+      model.set_flush(false);
+      MemReq stage_req = req;
+      stage_req.valid = req.valid && ((req.addr >> 7) & 3) == uint32_t(s);
+      stage_req.addr = req.addr & 127;
+      model.mem_access(stage_req);
+      beat = model.step(beat);
+
+      // output invariant on each stage's own output, taken from the model
+      for (int lane = 0; lane < 2; ++lane) {
+        if (!beat.valid || !model.bound().checked[lane]) continue;
+        ++bound_checks;
+        const double magnitude = std::hypot(double(beat.sample[lane].i), double(beat.sample[lane].q)) / 32768.0;
+        if (magnitude > model.bound().limit[lane] + 1e-12) ++bound_violations[s];
+      }
+      const int det = (dut->o_peak_det >> (2 * s)) & 3;
+      const int drop = (dut->o_peak_drop >> (2 * s)) & 3;
+      const int sat = (dut->o_sat >> (2 * s)) & 3;
+      if (det != model.events().peak_det || drop != model.events().peak_drop || sat != model.events().sat)
+        ++mismatches;
+      peaks[s] += det;
+      drops[s] += drop;
+      saturations[s] += sat;
+    }
+
+    Beat out;
+    out.valid = dut->o_valid;
+    out.sample[0] = unpack_iq(dut->o_sample0);
+    out.sample[1] = unpack_iq(dut->o_sample1);
+    if (out.valid != beat.valid || out.sample[0] != beat.sample[0] || out.sample[1] != beat.sample[1]) {
+      if (mismatches < 5)
+        std::fprintf(stderr, "clock %lld: rtl %08x %08x, model %08x %08x\n", clock, pack_iq(out.sample[0]),
+                     pack_iq(out.sample[1]), pack_iq(beat.sample[0]), pack_iq(beat.sample[1]));
+      ++mismatches;
+    }
+    if (dut->o_rsp_err) ++refused;
+    tick();
+    ++clock;
+    return out;
+  }
+
+  void idle(int clocks, bool inflight = false, bool lock = false) {
+    for (int c = 0; c < clocks; ++c) step(Beat{}, inflight, lock, MemReq{});
+  }
+
+  void write_pulse(const std::vector<uint32_t> &pulse) {
+    for (int s = 0; s < kStages; ++s)
+      for (int k = 0; k < 128; ++k) {
+        MemReq req;
+        req.valid = req.write = true;
+        req.addr = (s << 7) | k;
+        req.wdata = pulse[k];
+        step(Beat{}, false, false, req);
+      }
+    idle(8);
+  }
+
+  void flip() {
+    idle(1, true, true);
+    Beat marker;
+    marker.valid = marker.sym = marker.flip = true;
+    step(marker, true, true, MemReq{});
+    idle(kStages * 80, true, true);
+    idle(4);
+  }
+};
+
+std::vector<uint32_t> load_pulse(const char *path) {
+  std::ifstream file(path);
+  std::vector<uint32_t> words;
+  std::string line;
+  while (std::getline(file, line))
+    if (!line.empty() && line[0] != '#') words.push_back(uint32_t(std::stoul(line, nullptr, 16)));
+  return words;
+}
+
+}  // namespace
+
+int main(int argc, char **argv) {
+  const char *stimulus_path = nullptr, *pulse_path = nullptr, *out_path = nullptr;
+  Run run;
+  for (int a = 1; a + 1 < argc; ++a) {
+    if (!std::strcmp(argv[a], "--stimulus")) stimulus_path = argv[++a];
+    else if (!std::strcmp(argv[a], "--pulse")) pulse_path = argv[++a];
+    else if (!std::strcmp(argv[a], "--out")) out_path = argv[++a];
+    else if (!std::strcmp(argv[a], "--window")) run.window = std::atoi(argv[++a]);
+    else if (!std::strcmp(argv[a], "--thresh")) {
+      if (std::sscanf(argv[++a], "%hu,%hu,%hu", &run.thresh[0], &run.thresh[1], &run.thresh[2]) != 3) {
+        std::fprintf(stderr, "cfr target: --thresh needs three values\n");
+        return 2;
+      }
+    }
+  }
+  if (!stimulus_path || !pulse_path || !out_path) {
+    std::fprintf(stderr, "usage: --stimulus FILE --pulse FILE --out FILE --thresh A,B,C --window W\n");
+    return 2;
+  }
+  const std::vector<uint32_t> pulse = load_pulse(pulse_path);
+  if (pulse.size() != 128) {
+    std::fprintf(stderr, "cfr target: %s does not hold 128 taps\n", pulse_path);
+    return 2;
+  }
+  std::vector<int16_t> raw;
+  {
+    FILE *file = std::fopen(stimulus_path, "rb");
+    if (!file) {
+      std::perror(stimulus_path);
+      return 2;
+    }
+    int16_t word[1024];
+    size_t got;
+    while ((got = std::fread(word, sizeof(int16_t), 1024, file)) > 0) raw.insert(raw.end(), word, word + got);
+    std::fclose(file);
+  }
+  const long long beats = raw.size() / 4;
+
+  run.context.reset(new VerilatedContext);
+  run.context->commandArgs(argc, argv);
+  run.context->fatalOnError(false);
+  run.dut.reset(new Vcrb_cfr_target_top(run.context.get()));
+  for (int s = 0; s < kStages; ++s) run.models.emplace_back(new CfrStageModel(s, kGenerators));
+  run.dut->i_rst_n = 0;
+  for (int c = 0; c < 4; ++c) run.tick();
+  run.dut->i_rst_n = 1;
+
+  // both banks hold the plan pulse, and the plan thresholds are active
+  const auto started = std::chrono::steady_clock::now();
+  run.write_pulse(pulse);
+  run.flip();
+  run.write_pulse(pulse);
+  run.flip();
+  const long long setup_refused = run.refused;
+
+  std::vector<int16_t> output;
+  output.reserve(raw.size());
+  const int latency = kStages * CfrStageModel::kLatency;
+  for (long long t = 0; t < beats + latency; ++t) {
+    Beat in;
+    if (t < beats) {
+      in.valid = true;
+      for (int lane = 0; lane < 2; ++lane) {
+        in.sample[lane].i = raw[4 * t + 2 * lane];
+        in.sample[lane].q = raw[4 * t + 2 * lane + 1];
+      }
+    }
+    const Beat out = run.step(in, false, false, MemReq{});
+    if (t >= latency) {
+      if (!out.valid) ++run.mismatches;
+      for (int lane = 0; lane < 2; ++lane) {
+        output.push_back(out.sample[lane].i);
+        output.push_back(out.sample[lane].q);
+      }
+    }
+  }
+  const double seconds = std::chrono::duration<double>(std::chrono::steady_clock::now() - started).count();
+  run.dut->final();
+
+  FILE *file = std::fopen(out_path, "wb");
+  if (!file) {
+    std::perror(out_path);
+    return 2;
+  }
+  std::fwrite(output.data(), sizeof(int16_t), output.size(), file);
+  std::fclose(file);
+
+  std::printf("{\"clocks\": %lld, \"seconds\": %.1f, \"model_mismatches\": %lld, \"setup_refused\": %lld, "
+              "\"assertion_errors\": %d, \"invariant_checks\": %lld, \"stages\": [",
+              run.clock, seconds, run.mismatches, setup_refused, run.context->gotError() ? 1 : 0, run.bound_checks);
+  for (int s = 0; s < kStages; ++s)
+    std::printf("%s{\"thresh\": %u, \"peaks\": %lld, \"dropped\": %lld, \"saturated\": %lld, "
+                "\"invariant_violations\": %lld}",
+                s ? ", " : "", run.thresh[s], run.peaks[s], run.drops[s], run.saturations[s],
+                run.bound_violations[s]);
+  std::printf("]}\n");
+  return (run.mismatches || setup_refused || run.context->gotError()) ? 1 : 0;
+}

@@ -1,0 +1,29 @@
+BUILD ?= build
+VERILATOR ?= verilator
+
+OC_UNIT_BUILD = $(BUILD)/oc_unit
+OC_UNIT_BINARY = $(OC_UNIT_BUILD)/oc_unit_tb
+OC_UNIT_SOURCES := rtl/pkg/crb_pkg.sv $(wildcard rtl/common/*.sv) $(wildcard rtl/oc/*.sv) rtl/oc/crb_oc.f \
+	rtl/top/crb_dac_port.sv dv/unit/oc/crb_oc_unit_top.sv dv/unit/oc/oc_unit_tb.cpp \
+	dv/model/crb_model_oc.cpp dv/model/crb_model_oc.h dv/model/crb_model_dac.cpp dv/model/crb_model_dac.h \
+	dv/model/crb_model_stream.h
+
+.PHONY: oc-unit oc-unit-build
+
+oc-unit-build: $(OC_UNIT_BINARY)
+
+$(OC_UNIT_BINARY): $(OC_UNIT_SOURCES)
+	rm -f $@
+	mkdir -p $(@D)
+	$(VERILATOR) --cc --exe --build -j 4 --assert --x-initial unique --x-assign unique -Wno-fatal \
+	  --top-module crb_oc_unit_top --Mdir $(@D) -o oc_unit_tb \
+	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model)" \
+	  rtl/pkg/crb_pkg.sv $(wildcard rtl/common/*.sv) -F rtl/oc/crb_oc.f rtl/top/crb_dac_port.sv \
+	  dv/unit/oc/crb_oc_unit_top.sv $(abspath dv/unit/oc/oc_unit_tb.cpp) \
+	  $(abspath dv/model/crb_model_oc.cpp) $(abspath dv/model/crb_model_dac.cpp)
+
+# a build that fails leaves its binary missing, which the runner reports as a failure
+oc-unit:
+	-$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory oc-unit-build
+	python3 dv/unit/dpd/run_dpd_unit.py --suite oc-unit $(if $(RESULT_FILE),--result-file $(RESULT_FILE)) \
+	  $(OC_UNIT_BINARY)
