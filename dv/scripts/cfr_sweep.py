@@ -93,11 +93,12 @@ def main():
     with open(os.path.join(args.work, "sweep.json"), "w") as handle:
         json.dump(results, handle, indent=1)
 
-    print("thresh_db            win beta bw   gen  papr   evm0  evm1  aclr  dropped")
+    print("thresh_db            win beta bw   gen  papr   evm0  evm1  raw0  raw1  aclr  dropped")
     for r in sorted(results, key=lambda r: (r["papr_db"] > PAPR_TARGET_DB, max(r["evm_pct"]))):
         print(f"{','.join(f'{t:.2f}' for t in r['thresh_db']):20s} {r['window']:3d} {r['beta']:4.1f} "
               f"{r['bw_scale']:4.2f} {r['generators']:4d} {r['papr_db']:5.2f} {r['evm_pct'][0]:5.2f} "
-              f"{r['evm_pct'][1]:5.2f} {r['aclr_db']:5.1f} {r['dropped']}")
+              f"{r['evm_pct'][1]:5.2f} {r['evm_raw_pct'][0]:5.2f} {r['evm_raw_pct'][1]:5.2f} {r['aclr_db']:5.1f} "
+              f"{r['dropped']}")
 
     eligible = [r for r in results if r["papr_db"] <= PAPR_TARGET_DB and r["aclr_db"] >= ACLR_FLOOR_DB
                 and r["generators"] > 0]

@@ -73,9 +73,12 @@ def main():
         print(f"  stage threshold {stage['thresh']}: {stage['peaks']} peaks, {stage['dropped']} dropped, "
               f"{stage['saturated']} saturated samples, {stage['invariant_violations']} samples over the "
               f"output bound")
-    print(f"{'signal':16s} {'PAPR dB':>8s} {'EVM 0 %':>8s} {'EVM 1 %':>8s} {'ACLR dB':>8s}")
+    print("EVM per carrier 0 / 1: after a per-subcarrier equalizer (the target's), raw, after one gain")
+    print(f"{'signal':16s} {'PAPR dB':>8s} {'EVM %':>12s} {'raw %':>12s} {'gain %':>12s} {'ACLR dB':>8s}")
     for name, value in figures.items():
-        print(f"{name:16s} {value['papr_db']:8.3f} {value['evm_pct'][0]:8.2f} {value['evm_pct'][1]:8.2f} "
+        evm = "{:.2f} / {:.2f}"
+        print(f"{name:16s} {value['papr_db']:8.3f} {evm.format(*value['evm_pct']):>12s} "
+              f"{evm.format(*value['evm_raw_pct']):>12s} {evm.format(*value['evm_gain_pct']):>12s} "
               f"{value['aclr_db']:8.1f}")
 
     rtl_fig = figures["rtl"]
@@ -84,7 +87,7 @@ def main():
     run_ok = rtl.returncode == 0 and rtl_stats["model_mismatches"] == 0
     verdict = "PASS" if papr_ok and evm_ok else "MISS"
     print(f"cfr-target: {verdict} PAPR {rtl_fig['papr_db']:.3f} dB at 0.01% CCDF (target <= "
-          f"{point['papr_target_db']}), EVM {rtl_fig['evm_pct'][0]:.2f}% / {rtl_fig['evm_pct'][1]:.2f}% "
+          f"{point['papr_target_db']}), equalized EVM {rtl_fig['evm_pct'][0]:.2f}% / {rtl_fig['evm_pct'][1]:.2f}% "
           f"per carrier (target <= {point['evm_target_pct']}%)")
     if not run_ok:
         print("cfr-target: FAIL, the rtl run differs from the bit-exact model or ended in error")

@@ -23,7 +23,7 @@ def papr_db(signal, level=CCDF_LEVEL):
 
 
 def evm(signal, ideal):
-    """Raw and gain-corrected rms EVM per carrier, in percent."""
+    """Per-carrier rms EVM in percent: raw, after one complex gain, after a per-subcarrier equalizer."""
     data = ideal["data"]
     fft_size = int(ideal["fft_size"])
     subcarriers = int(ideal["subcarriers"])
@@ -32,9 +32,9 @@ def evm(signal, ideal):
     carriers, symbols, _ = data.shape
 
     error_power = np.zeros(carriers)
-    ref_power = np.zeros(carriers)
-    cross = np.zeros(carriers, complex)
-    seen_power = np.zeros(carriers)
+    ref_power = np.zeros((carriers, subcarriers))
+    cross = np.zeros((carriers, subcarriers), complex)
+    seen_power = np.zeros((carriers, subcarriers))
     oob_power = 0.0
     occupied = np.zeros(fft_size, bool)
     for c in range(carriers):
@@ -60,30 +60,35 @@ def evm(signal, ideal):
             seen = spectrum[bins % fft_size]
             ref = data[c, n] * bin_gain
             error_power[c] += np.sum(np.abs(seen - ref) ** 2)
-            ref_power[c] += np.sum(np.abs(ref) ** 2)
-            cross[c] += np.sum(seen * np.conj(ref))
-            seen_power[c] += np.sum(np.abs(seen) ** 2)
+            ref_power[c] += np.abs(ref) ** 2
+            cross[c] += seen * np.conj(ref)
+            seen_power[c] += np.abs(seen) ** 2
 
-    raw = 100 * np.sqrt(error_power / ref_power)
+    raw = 100 * np.sqrt(error_power / ref_power.sum(axis=1))
 
-    # one complex gain per carrier removed, as an equalizer would
-    corrected = []
-    for c in range(carriers):
-        gain = cross[c] / ref_power[c]
-        residual = seen_power[c] - np.abs(cross[c]) ** 2 / ref_power[c]
-        corrected.append(100 * np.sqrt(max(residual, 0.0) / (np.abs(gain) ** 2 * ref_power[c])))
+    # one complex gain per carrier
+    gain = cross.sum(axis=1) / ref_power.sum(axis=1)
+    residual = seen_power.sum(axis=1) - np.abs(cross.sum(axis=1)) ** 2 / ref_power.sum(axis=1)
+    gain_corrected = 100 * np.sqrt(np.maximum(residual, 0.0) / (np.abs(gain) ** 2 * ref_power.sum(axis=1)))
 
-    oob_dbc = 10 * np.log10(oob_power / np.sum(seen_power) + 1e-30)
-    aclr_db = 10 * np.log10(np.min(seen_power) / (np.max(adjacent_power) + 1e-30))
-    return raw, np.array(corrected), oob_dbc, aclr_db
+    # least-squares zero-forcing equalizer per subcarrier over all symbols, as the nr evm definition
+    channel = cross / ref_power
+    residual = np.maximum(seen_power - np.abs(cross) ** 2 / ref_power, 0.0) / np.abs(channel) ** 2
+    equalized = 100 * np.sqrt(residual.sum(axis=1) / ref_power.sum(axis=1))
+
+    carrier_power = seen_power.sum(axis=1)
+    oob_dbc = 10 * np.log10(oob_power / np.sum(carrier_power) + 1e-30)
+    aclr_db = 10 * np.log10(np.min(carrier_power) / (np.max(adjacent_power) + 1e-30))
+    return raw, gain_corrected, equalized, oob_dbc, aclr_db
 
 
 def measure(signal, ideal):
-    raw, corrected, oob_dbc, aclr_db = evm(signal, ideal)
+    raw, gain_corrected, equalized, oob_dbc, aclr_db = evm(signal, ideal)
     return {
         "papr_db": float(papr_db(signal)),
-        "evm_pct": [float(v) for v in raw],
-        "evm_eq_pct": [float(v) for v in corrected],
+        "evm_pct": [float(v) for v in equalized],
+        "evm_raw_pct": [float(v) for v in raw],
+        "evm_gain_pct": [float(v) for v in gain_corrected],
         "oob_dbc": float(oob_dbc),
         "aclr_db": float(aclr_db),
     }

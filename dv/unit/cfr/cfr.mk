@@ -7,7 +7,7 @@ CFR_POINT := dv/tests/cases/cfr_operating_point.json
 CFR_KNOWN := dv/tests/known_issues.txt
 CFR_BUILD_FAILED := 0 passed, 1 failed
 
-.PHONY: cfr-unit cfr-target cfr-sweep
+.PHONY: cfr-unit cfr-unit-build cfr-target cfr-sweep
 
 CFR_UNIT_DEPS := dv/unit/cfr/tb_cfr.cpp dv/unit/cfr/crb_cfr_tb_top.sv dv/model/crb_model_cfr.cpp \
   dv/model/crb_model_cfr.h $(wildcard rtl/cfr/*.sv) rtl/pkg/crb_pkg.sv
@@ -23,9 +23,12 @@ $(CFR_BUILD)/unit_g8/Vcrb_cfr_tb_top $(CFR_BUILD)/unit_g2/Vcrb_cfr_tb_top: $(CFR
 	  $(abspath dv/unit/cfr/tb_cfr.cpp) $(abspath dv/model/crb_model_cfr.cpp) > $(@D)/build.log 2>&1 \
 	  || { tail -30 $(@D)/build.log; exit 1; }
 
+cfr-unit-build: $(CFR_BUILD)/unit_g8/Vcrb_cfr_tb_top $(CFR_BUILD)/unit_g2/Vcrb_cfr_tb_top
+
+# a build error still leaves a result line, so the suite never passes silently
 cfr-unit:
 	@mkdir -p $(CFR_BUILD)
-	@if ! $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) $(CFR_BUILD)/unit_g8/Vcrb_cfr_tb_top $(CFR_BUILD)/unit_g2/Vcrb_cfr_tb_top; then \
+	@if ! $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) cfr-unit-build; then \
 	  echo "cfr-unit: build failed"; \
 	  $(if $(RESULT_FILE),echo "$(CFR_BUILD_FAILED)" > $(RESULT_FILE);) exit 1; fi
 	@$(PYTHON) dv/scripts/gen_ofdm.py --out $(CFR_BUILD)/ofdm --slots 1 > /dev/null || echo "cfr-unit: no OFDM stimulus"

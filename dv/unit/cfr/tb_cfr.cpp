@@ -10,6 +10,7 @@
 #include <memory>
 #include <random>
 #include <set>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
@@ -78,7 +79,7 @@ public:
 
   // one clock on both sides, compared
   const Record &clock(const Drive &drive) {
-    if (now_ >= kWatchdog) fail("cycle watchdog expired");
+    if (now_ >= kWatchdog) throw std::runtime_error("cycle watchdog expired at clock " + std::to_string(now_));
     drive_inputs(drive);
     dut_->eval();
 
@@ -468,6 +469,8 @@ struct Context {
   std::string stimulus_path;
   std::string pulse_path;
   std::vector<uint32_t> pulse;
+  int thresh = -1;
+  int window = -1;
 };
 
 using Test = std::function<bool(Context &, std::string &)>;
@@ -802,6 +805,8 @@ bool random_traffic(Context &ctx, std::string &detail, uint64_t seed, bool with_
   Plan plan;
   plan.thresh = 7000 + rng() % 3000;
   plan.cfg.window = 2 + rng() % 15;
+  if (ctx.thresh >= 0) plan.thresh = ctx.thresh;
+  if (ctx.window >= 0) plan.cfg.window = ctx.window;
   load_banks(bench, plan, ctx.pulse, marked_pulse(ctx.pulse, 15));
 
   const long long beats = 6000;
@@ -827,7 +832,7 @@ bool random_traffic(Context &ctx, std::string &detail, uint64_t seed, bool with_
   bool locked = false;
   long long marker_at = -1;
   const long long first = play(bench, s, plan, [&](long long t, Drive &d) {
-    if (rng() % 300 == 0) cfg.window = rng() % 32;
+    if (rng() % 300 == 0 && ctx.window < 0) cfg.window = rng() % 32;
     if (rng() % 500 == 0) cfg.bypass = !cfg.bypass;
     if (cfg.bypass && rng() % 40 == 0) cfg.bypass = false;
     d.cfg = cfg;
@@ -847,7 +852,7 @@ bool random_traffic(Context &ctx, std::string &detail, uint64_t seed, bool with_
     }
     if (!locked && t < beats - 200 && rng() % 1200 == 0) {
       locked = true;
-      plan.thresh = 7000 + rng() % 3000;
+      plan.thresh = ctx.thresh >= 0 ? ctx.thresh : 7000 + rng() % 3000;
       marker_at = t + 3 + rng() % 8;
     }
     d.thresh = plan.thresh;
@@ -1067,6 +1072,7 @@ int main(int argc, char **argv) {
   std::string pulse_path, stimulus_path, result_file, known_path, only, suffix;
   int generators = 8;
   int stage = 0;
+  int thresh_override = -1, window_override = -1;
   for (int a = 1; a + 1 < argc; ++a) {
     if (!std::strcmp(argv[a], "--pulse")) pulse_path = argv[++a];
     else if (!std::strcmp(argv[a], "--stimulus")) stimulus_path = argv[++a];
@@ -1075,10 +1081,12 @@ int main(int argc, char **argv) {
     else if (!std::strcmp(argv[a], "--only")) only = argv[++a];
     else if (!std::strcmp(argv[a], "--generators")) generators = std::atoi(argv[++a]);
     else if (!std::strcmp(argv[a], "--stage")) stage = std::atoi(argv[++a]);
+    else if (!std::strcmp(argv[a], "--thresh")) thresh_override = std::atoi(argv[++a]);
+    else if (!std::strcmp(argv[a], "--window")) window_override = std::atoi(argv[++a]);
     else if (!std::strcmp(argv[a], "--suffix")) suffix = argv[++a];
   }
 
-  Context ctx{args, generators, stage, stimulus_path, pulse_path, {}};
+  Context ctx{args, generators, stage, stimulus_path, pulse_path, {}, thresh_override, window_override};
   try {
     ctx.pulse = load_pulse(pulse_path);
   } catch (const std::exception &e) {
