@@ -20,18 +20,32 @@ PAPR_TARGET_DB = 7.5
 EVM_TARGET_PCT = 2.0
 # cfr noise is kept 10 dB under the 48 dBc linearization target, so it adds under 0.5 dB there
 ACLR_FLOOR_DB = 58.0
+CENTRES_HZ = [-50.01e6, 50.01e6]
+OCCUPIED_HZ = 98.28e6
+CHANNEL_HZ = 100e6
+
+
+def pulse_name(point):
+    if point["design"] == "ls":
+        return f"ls_{point['out_weight']}"
+    return f"kaiser_{point['beta']}_{point['bw_scale']}"
 
 
 def pulse_file(work, point):
-    return os.path.join(work, f"pulse_{point['beta']}_{point['bw_scale']}.hex")
+    return os.path.join(work, f"pulse_{pulse_name(point)}.hex")
 
 
 def write_pulse(work, point):
-    bandwidth = 98.28e6 * point["bw_scale"]
-    words = gen_cfr_pulse.quantize(gen_cfr_pulse.design(
-        [-50.01e6, 50.01e6], [bandwidth] * 2, point["beta"]))
+    if point["design"] == "ls":
+        pulse = gen_cfr_pulse.design_least_squares(CENTRES_HZ, [OCCUPIED_HZ] * 2, CHANNEL_HZ, point["out_weight"], 0.0)
+        note = (f"--bandwidth-mhz {OCCUPIED_HZ / 1e6:.2f} x2 --design ls --channel-mhz {CHANNEL_HZ / 1e6:.1f} "
+                f"--out-weight {point['out_weight']} --guard-weight 0.0")
+    else:
+        bandwidth = OCCUPIED_HZ * point["bw_scale"]
+        pulse = gen_cfr_pulse.design(CENTRES_HZ, [bandwidth] * 2, point["beta"])
+        note = f"--bandwidth-mhz {bandwidth / 1e6:.4f} x2 --beta {point['beta']}"
     with open(pulse_file(work, point), "w") as handle:
-        gen_cfr_pulse.write_words(handle, words, f"--bandwidth-mhz {bandwidth / 1e6:.4f} x2 --beta {point['beta']}")
+        gen_cfr_pulse.write_words(handle, gen_cfr_pulse.quantize(pulse), note)
 
 
 def run_point(job):
@@ -64,6 +78,10 @@ def main():
     parser.add_argument("--windows", default="4,8,16")
     parser.add_argument("--betas", default="2,4,6")
     parser.add_argument("--bw-scales", default="0.97,1.0,1.03")
+    parser.add_argument("--out-weights", default="",
+                        help="least-squares pulses, weight outside the channels (empty for none)")
+    parser.add_argument("--first-extra-db", default="0",
+                        help="raises the first stage above the descending schedule")
     parser.add_argument("--generators", default="8,0")
     args = parser.parse_args()
 
@@ -75,12 +93,17 @@ def main():
     def floats(text):
         return [float(v) for v in text.split(",")]
 
+    pulses = [{"design": "kaiser", "beta": beta, "bw_scale": scale}
+              for beta, scale in itertools.product(floats(args.betas), floats(args.bw_scales))]
+    if args.out_weights:
+        pulses += [{"design": "ls", "out_weight": weight} for weight in floats(args.out_weights)]
+
     points = []
-    for last, step, window, beta, scale, generators in itertools.product(
-            floats(args.last_db), floats(args.step_db), [int(v) for v in args.windows.split(",")],
-            floats(args.betas), floats(args.bw_scales), [int(v) for v in args.generators.split(",")]):
-        points.append({"thresh_db": [last + 2 * step, last + step, last], "window": window,
-                       "beta": beta, "bw_scale": scale, "generators": generators})
+    for last, step, extra, window, pulse, generators in itertools.product(
+            floats(args.last_db), floats(args.step_db), floats(args.first_extra_db),
+            [int(v) for v in args.windows.split(",")], pulses, [int(v) for v in args.generators.split(",")]):
+        points.append({"thresh_db": [round(last + 2 * step + extra, 4), round(last + step, 4), last],
+                       "window": window, **pulse, "generators": generators})
 
     for point in points:
         if not os.path.exists(pulse_file(args.work, point)):
@@ -93,10 +116,10 @@ def main():
     with open(os.path.join(args.work, "sweep.json"), "w") as handle:
         json.dump(results, handle, indent=1)
 
-    print("thresh_db            win beta bw   gen  papr   evm0  evm1  raw0  raw1  aclr  dropped")
+    print("thresh_db            win pulse             gen  papr   evm0  evm1  raw0  raw1  aclr  dropped")
     for r in sorted(results, key=lambda r: (r["papr_db"] > PAPR_TARGET_DB, max(r["evm_pct"]))):
-        print(f"{','.join(f'{t:.2f}' for t in r['thresh_db']):20s} {r['window']:3d} {r['beta']:4.1f} "
-              f"{r['bw_scale']:4.2f} {r['generators']:4d} {r['papr_db']:5.2f} {r['evm_pct'][0]:5.2f} "
+        print(f"{','.join(f'{t:.2f}' for t in r['thresh_db']):20s} {r['window']:3d} {pulse_name(r):17s} "
+              f"{r['generators']:4d} {r['papr_db']:5.3f} {r['evm_pct'][0]:5.2f} "
               f"{r['evm_pct'][1]:5.2f} {r['evm_raw_pct'][0]:5.2f} {r['evm_raw_pct'][1]:5.2f} {r['aclr_db']:5.1f} "
               f"{r['dropped']}")
 

@@ -25,6 +25,30 @@ def design(centres_hz, bandwidths_hz, beta):
     return pulse / pulse[CENTRE_TAP]
 
 
+def band_weights(freqs, centres_hz, bandwidths_hz, channel_hz, out_weight, guard_weight):
+    weights = np.full(len(freqs), out_weight)
+    for centre in centres_hz:
+        weights[np.abs(freqs - centre) <= channel_hz / 2] = guard_weight
+    for centre, bandwidth in zip(centres_hz, bandwidths_hz):
+        weights[np.abs(freqs - centre) <= bandwidth / 2] = 1.0
+    return weights
+
+
+def design_least_squares(centres_hz, bandwidths_hz, channel_hz, out_weight, guard_weight, grid=16384):
+    # least weighted spectral energy with the centre tap at 1.0: occupied bins weigh 1, the guard
+    # bands inside the channels guard_weight and everything outside the channels out_weight
+    freqs = (np.arange(grid) - grid // 2) / grid * SAMPLE_RATE
+    weights = band_weights(freqs, centres_hz, bandwidths_hz, channel_hz, out_weight, guard_weight)
+    lags = np.arange(-(TAPS - 1), TAPS)
+    correlation = np.exp(2j * np.pi * np.outer(lags, freqs) / SAMPLE_RATE) @ weights / grid
+    taps = np.arange(TAPS)
+    gram = correlation[taps[:, None] - taps[None, :] + TAPS - 1]
+    unit = np.zeros(TAPS)
+    unit[CENTRE_TAP] = 1.0
+    pulse = np.linalg.solve(gram, unit)
+    return pulse / pulse[CENTRE_TAP]
+
+
 def quantize(pulse):
     def to_q15(values):
         return np.clip(np.round(values * FULL_SCALE), -FULL_SCALE, FULL_SCALE - 1).astype(int)
@@ -45,7 +69,13 @@ def main():
     parser.add_argument("--centres-mhz", default="-50.01,50.01")
     parser.add_argument("--bandwidth-mhz", default="98.28,98.28",
                         help="occupied bandwidth of each carrier")
+    parser.add_argument("--design", choices=["kaiser", "ls"], default="kaiser")
     parser.add_argument("--beta", type=float, default=4.0, help="kaiser window shape")
+    parser.add_argument("--channel-mhz", type=float, default=100.0, help="channel bandwidth of each carrier (ls)")
+    parser.add_argument("--out-weight", type=float, default=30.0,
+                        help="weight of the spectrum outside the channels against the occupied bins (ls)")
+    parser.add_argument("--guard-weight", type=float, default=0.0,
+                        help="weight of the guard bands inside the channels (ls)")
     parser.add_argument("--out", help="hex file, one word per tap (default stdout)")
     args = parser.parse_args()
 
@@ -54,8 +84,14 @@ def main():
     if len(centres) != len(bandwidths):
         raise SystemExit("gen_cfr_pulse: one bandwidth per carrier")
 
-    words = quantize(design(centres, bandwidths, args.beta))
-    note = f"--centres-mhz {args.centres_mhz} --bandwidth-mhz {args.bandwidth_mhz} --beta {args.beta}"
+    note = f"--centres-mhz {args.centres_mhz} --bandwidth-mhz {args.bandwidth_mhz} --design {args.design}"
+    if args.design == "kaiser":
+        words = quantize(design(centres, bandwidths, args.beta))
+        note += f" --beta {args.beta}"
+    else:
+        words = quantize(design_least_squares(centres, bandwidths, args.channel_mhz * 1e6, args.out_weight,
+                                              args.guard_weight))
+        note += f" --channel-mhz {args.channel_mhz} --out-weight {args.out_weight} --guard-weight {args.guard_weight}"
     if args.out:
         with open(args.out, "w") as handle:
             write_words(handle, words, note)

@@ -68,5 +68,5 @@ cfr-target: $(CFR_BUILD)/target/Vcrb_cfr_target_top $(CFR_BUILD)/crb_float_cfr_r
 cfr-sweep: $(CFR_BUILD)/crb_float_cfr_run
 	$(PYTHON) dv/scripts/gen_ofdm.py --out $(CFR_BUILD)/sweep >/dev/null
 	$(PYTHON) dv/scripts/cfr_sweep.py --tool $(CFR_BUILD)/crb_float_cfr_run --stimulus-dir $(CFR_BUILD)/sweep \
-	  --work $(CFR_BUILD)/sweep/points --last-db 7.38,7.41,7.44,7.47 --step-db 0.1,0.2,0.3 --windows 2,4,8,16 \
-	  --betas 3,4,5 --bw-scales 1.0,1.01 --generators 8,0
+	  --work $(CFR_BUILD)/sweep/points --last-db 7.41,7.43,7.45,7.47 --step-db 0,0.05,0.1 --first-extra-db 0,0.4 \
+	  --windows 8,16 --betas 3 --bw-scales 1.0,1.01 --out-weights 10,25,30 --generators 8,0
