@@ -66,6 +66,30 @@ module crb_cfr_pulse_gen
     end
   end
 
+  // Each generator registers the software write again so that every macro has its own driver.
+  // The load enable also refuses the bank being played, which keeps the copies distinct in
+  // synthesis and protects a live pulse.
+  crb_cfr_gen_write_t write_r;
+  logic               write_take;
+
+  assign write_take = i_write.en && !(busy_r && (i_write.addr[CFR_GEN_ADDR_W-1] == bank_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      write_r.en <= 1'b0;
+    end else begin
+      write_r.en <= write_take;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_take) begin
+      write_r.addr <= i_write.addr;
+      write_r.data <= i_write.data;
+      write_r.mask <= i_write.mask;
+    end
+  end
+
   // pulse copy of both banks, read port owned here
   logic [CFR_GEN_DATA_W-1:0] rdata;
   logic [CFR_GEN_DATA_W-1:0] rdata_r;
@@ -78,10 +102,10 @@ module crb_cfr_pulse_gen
       .i_re   (read),
       .i_raddr({bank_r, step_r[CFR_PAIR_W-1:0]}),
       .o_rdata(rdata),
-      .i_we   (i_write.en),
-      .i_waddr(i_write.addr),
-      .i_wdata(i_write.data),
-      .i_wmask(i_write.mask)
+      .i_we   (write_r.en),
+      .i_waddr(write_r.addr),
+      .i_wdata(write_r.data),
+      .i_wmask(write_r.mask)
   );
 
   always_ff @(posedge i_clk) begin

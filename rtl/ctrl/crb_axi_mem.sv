@@ -234,8 +234,7 @@ module crb_axi_mem
         wrap_mask_r <= AXI_ADDR_W'({i_awlen[3:0], 2'b11});
         burst_r <= i_awburst;
         beats_left_r <= BEATS_W'(i_awlen) + 1'b1;
-        burst_err_r <= (i_awsize != AXI_SIZE_WORD) || (i_awburst == 2'b11) || (i_awaddr[1:0] != 2'b00)
-                     || ((i_awburst == AXI_BURST_WRAP) && !(i_awlen inside {8'd1, 8'd3, 8'd7, 8'd15}));
+        burst_err_r <= burst_unsupported(i_awsize, i_awburst, i_awaddr[1:0], i_awlen);
         wready_r <= 1'b1;
       end else if (ar_handshake) begin
         id_r <= i_arid;
@@ -243,8 +242,7 @@ module crb_axi_mem
         wrap_mask_r <= AXI_ADDR_W'({i_arlen[3:0], 2'b11});
         burst_r <= i_arburst;
         beats_left_r <= BEATS_W'(i_arlen) + 1'b1;
-        burst_err_r <= (i_arsize != AXI_SIZE_WORD) || (i_arburst == 2'b11) || (i_araddr[1:0] != 2'b00)
-                     || ((i_arburst == AXI_BURST_WRAP) && !(i_arlen inside {8'd1, 8'd3, 8'd7, 8'd15}));
+        burst_err_r <= burst_unsupported(i_arsize, i_arburst, i_araddr[1:0], i_arlen);
       end else if (issue) begin
         addr_r <= addr_nxt;
         beats_left_r <= beats_left_r - 1'b1;
@@ -470,7 +468,8 @@ module crb_axi_mem
   else $error("crb_axi_mem: write data changed before wready");
 
   a_wlast :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) w_handshake |-> i_wlast == (beats_left_r == BEATS_W'(1)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    w_handshake |-> i_wlast == (beats_left_r == BEATS_W'(1)))
   else $error("crb_axi_mem: wlast does not match awlen");
 
   a_r_stable :
@@ -500,11 +499,13 @@ module crb_axi_mem
   else $error("crb_axi_mem: more than one burst open");
 
   a_one_response :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_bvalid || o_rvalid) |-> open_bursts_r == 2'd1)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_bvalid || o_rvalid) |-> open_bursts_r == 2'd1)
   else $error("crb_axi_mem: response without an open burst");
 
   a_rlast :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rvalid |-> o_rlast == (r_beats_left_r == BEATS_W'(1)))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_rvalid |-> o_rlast == (r_beats_left_r == BEATS_W'(1)))
   else $error("crb_axi_mem: rlast not on the last beat");
 
   a_fifo_no_overflow :

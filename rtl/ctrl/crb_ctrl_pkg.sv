@@ -113,6 +113,7 @@ package crb_ctrl_pkg;
   localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
+  localparam logic [1:0] AXI_BURST_RESERVED = 2'b11;
 
   localparam logic [2:0] AXI_SIZE_WORD = 3'd2;
 
@@ -120,5 +121,15 @@ package crb_ctrl_pkg;
   localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
   localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
   localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+
+  // bursts answered with SLVERR on every beat
+  function automatic logic burst_unsupported(input logic [2:0] size, input logic [1:0] burst,
+                                             input logic [1:0] addr_low,
+                                             input logic [AXI_LEN_W-1:0] len);
+    logic wrap_len_bad;
+    wrap_len_bad = !(len inside {8'd1, 8'd3, 8'd7, 8'd15});
+    return (size != AXI_SIZE_WORD) || (burst == AXI_BURST_RESERVED) || (addr_low != 2'b00)
+        || ((burst == AXI_BURST_WRAP) && wrap_len_bad);
+  endfunction
 
 endpackage

@@ -350,7 +350,8 @@ module crb_regs
   else $error("crb_regs: penable without psel");
 
   a_apb_setup_then_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_psel && !i_penable |=> i_psel && i_penable)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_psel && !i_penable |=> i_psel && i_penable)
   else $error("crb_regs: setup phase not followed by an access phase");
 
   a_apb_stable :
@@ -367,7 +368,8 @@ module crb_regs
   else $error("crb_regs: APB request changed before pready");
 
   a_pready_in_access :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |-> i_psel && i_penable && busy_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pready |-> i_psel && i_penable && busy_r)
   else $error("crb_regs: pready outside an access phase");
 
   a_pready_pulse :
@@ -379,7 +381,8 @@ module crb_regs
   else $error("crb_regs: several register blocks answered");
 
   a_error_no_data :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pslverr |-> o_pready && (o_prdata == '0))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_pslverr |-> o_pready && (o_prdata == '0))
   else $error("crb_regs: pslverr with read data");
 `endif
 

@@ -130,6 +130,7 @@ module crb_regs_chain
   logic                                 plan_reg;
   logic                                 swap_reg;
   logic                                 range_bad;
+  logic                                 refused;
   logic                                 access_err;
   logic                                 write_en;
 
@@ -304,7 +305,8 @@ module crb_regs_chain
 
     case (kind)
       REG_CFR_CTRL:
-      range_bad = (window_new < CFR_WINDOW_W'(CFR_WINDOW_MIN)) || (window_new > CFR_WINDOW_W'(CFR_WINDOW_MAX));
+      range_bad = (window_new < CFR_WINDOW_W'(CFR_WINDOW_MIN))
+                || (window_new > CFR_WINDOW_W'(CFR_WINDOW_MAX));
       REG_DPD_TAP:
       range_bad = ($signed(lag_new) < DPD_LAG_W'(DPD_LAG_MIN)) ||
           ($signed(lag_new) > DPD_LAG_W'(DPD_LAG_MAX));
@@ -312,8 +314,8 @@ module crb_regs_chain
       default: range_bad = 1'b0;
     endcase
 
-    access_err = (kind == REG_NONE)
-               || (i_cmd.write && ((plan_reg && o_plan_lock) || (swap_reg && swap_busy) || range_bad));
+    refused = (plan_reg && o_plan_lock) || (swap_reg && swap_busy) || range_bad;
+    access_err = (kind == REG_NONE) || (i_cmd.write && refused);
     write_en = i_cmd.valid && i_cmd.write && !access_err;
   end
 

@@ -42,7 +42,8 @@ module crb_regs_counter
   else $error("crb_regs_counter: counter wrapped");
 
   a_holds_at_full :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (count_r == '1) && !i_clear |=> count_r == '1)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (count_r == '1) && !i_clear |=> count_r == '1)
   else $error("crb_regs_counter: left saturation without a clear");
 `endif
 
