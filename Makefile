@@ -15,7 +15,7 @@ export TMPDIR := /tmp
 
 RESULTS := $(BUILD)/results
 
-.PHONY: all lint lint-verilator lint-slang elab test synth clean
+.PHONY: all lint lint-verilator lint-slang elab test mutants synth clean
 
 all: lint elab test
 
@@ -41,7 +41,7 @@ include dv/scripts/duc.mk
 include dv/unit/oc/oc.mk
 
 # every suite writes one "N passed, N failed" line into its results file
-TEST_SUITES := duc-tables-check model-test cfr-unit dpd-unit oc-unit tb-test tb-smoke
+TEST_SUITES := duc-tables-check model-test cfr-unit dpd-unit oc-unit tb-test duc-spectrum tb-smoke
 
 test:
 	rm -rf $(RESULTS)
@@ -53,6 +53,11 @@ test:
 	done; \
 	cat $(RESULTS)/*.txt | awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } END { printf "test: %d passed, %d failed\n", p, f; exit (f > 0) }' || status=1; \
 	exit $$status
+
+# deliberate one-line faults from the mutant table, each run on a copy of the tree
+mutants:
+	mkdir -p $(BUILD)/mutants
+	$(PYTHON) dv/mutants/run_mutants.py --work $(abspath $(BUILD))/mutants --result-file $(abspath $(BUILD))/mutants/summary.txt
 
 # unit synthesis and timing, outside CI
 synth:

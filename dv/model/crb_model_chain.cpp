@@ -37,10 +37,10 @@ namespace crb {
 namespace {
 
 // latencies stated in the unit documents, used by the stand-ins only
-constexpr int CFR_STAGE_LATENCY = 0;
-constexpr int DPD_LATENCY = 0;
-constexpr int OC_LATENCY = 0;
-constexpr int DAC_LATENCY = 0;
+constexpr int CFR_STAGE_LATENCY = 76;
+constexpr int DPD_LATENCY = 18;
+constexpr int OC_LATENCY = 12;
+constexpr int DAC_LATENCY = 1;
 
 // Delay-only replacement of a unit. It is exact only where the unit's document makes
 // the unit a plain delay, so it refuses to run otherwise.
@@ -265,7 +265,33 @@ MemRsp ChainModel::pulse_access(const MemReq &req) {
   return units_->cfr[stage].mem_access(tap);
 }
 
+// a unit decides a memory access with the control inputs of its clock, so they go in first
+void ChainModel::apply_control(const ChainControl &control) {
+  ChainUnits &u = *units_;
+  u.duc.set_flush(control.flush);
+  u.duc.set_plan(control.plan_armed, control.plan_inflight);
+  for (int k = 0; k < num_carriers_; ++k) u.duc.set_carrier(k, control.car[k]);
+
+  for (int s = 0; s < num_stages_; ++s) {
+    CfrStageModel &stage = u.cfr[s];
+    stage.set_flush(control.flush);
+    stage.set_thresh(control.cfr_thresh[s]);
+    stage.set_config(control.cfr[s]);
+    stage.set_plan(control.plan_inflight, control.plan_lock);
+  }
+
+  u.dpd.set_flush(control.flush);
+  u.dpd.set_bypass(control.dpd_bypass);
+  for (int b = 0; b < num_branches_; ++b) u.dpd.set_tap(b, control.dpd_tap[b]);
+  u.dpd.set_swap_req(control.swap_req);
+
+  u.oc.set_flush(control.flush);
+  u.oc.set_config(control.oc);
+  u.oc.set_trip(false);
+}
+
 void ChainModel::step(const ChainControl &control, const ChainInputs &in) {
+  apply_control(control);
   ChainUnits &u = *units_;
   ChainStatus &st = status_;
   ChainPorts &ports = ports_;
@@ -277,13 +303,8 @@ void ChainModel::step(const ChainControl &control, const ChainInputs &in) {
   allow_stand_in(u.dac, allow_stand_ins_, std::integral_constant<bool, CRB_MODEL_HAS_DAC>{});
 
   // upconverter
-  u.duc.set_flush(control.flush);
   u.duc.set_slot(in.slot_start, in.slot_sym, in.slot_dl);
-  u.duc.set_plan(control.plan_armed, control.plan_inflight);
-  for (int k = 0; k < num_carriers_; ++k) {
-    u.duc.set_carrier(k, control.car[k]);
-    u.duc.set_input(k, in.car_tvalid[k], in.car_tdata[k]);
-  }
+  for (int k = 0; k < num_carriers_; ++k) u.duc.set_input(k, in.car_tvalid[k], in.car_tdata[k]);
   Beat beat = u.duc.step();
   ports.duc_out = beat;
   const DucModel::Events &duc_events = u.duc.events();
@@ -298,10 +319,6 @@ void ChainModel::step(const ChainControl &control, const ChainInputs &in) {
   // crest factor reduction
   for (int s = 0; s < num_stages_; ++s) {
     CfrStageModel &stage = u.cfr[s];
-    stage.set_flush(control.flush);
-    stage.set_thresh(control.cfr_thresh[s]);
-    stage.set_config(control.cfr[s]);
-    stage.set_plan(control.plan_inflight, control.plan_lock);
     beat = stage.step(beat);
     ports.cfr_out[s] = beat;
     const auto &ev = stage.events();
@@ -319,10 +336,6 @@ void ChainModel::step(const ChainControl &control, const ChainInputs &in) {
   }
 
   // predistortion
-  u.dpd.set_flush(control.flush);
-  u.dpd.set_bypass(control.dpd_bypass);
-  for (int b = 0; b < num_branches_; ++b) u.dpd.set_tap(b, control.dpd_tap[b]);
-  u.dpd.set_swap_req(control.swap_req);
   beat = u.dpd.step(beat);
   ports.dpd_out = beat;
   const auto &dpd_events = u.dpd.events();
@@ -334,9 +347,6 @@ void ChainModel::step(const ChainControl &control, const ChainInputs &in) {
     st.tap_active[b] = b < num_branches_ ? dpd_events.tap_active[b] : DpdTap{};
 
   // output conditioning and DAC port
-  u.oc.set_flush(control.flush);
-  u.oc.set_config(control.oc);
-  u.oc.set_trip(false);
   beat = u.oc.step(beat);
   ports.oc_out = beat;
   st.out_sat = u.oc.events().sat;

@@ -56,7 +56,11 @@ public:
   // state after a clock with i_rst_n low
   void reset();
 
-  // memory access in the current clock, before step(), answered by the unit at once
+  // control inputs of the current clock, needed before a memory access of that clock
+  void apply_control(const ChainControl &control);
+
+  // memory access in the current clock, after apply_control() and before step(),
+  // answered by the unit at once
   MemRsp lut_access(const MemReq &req);
   MemRsp pulse_access(const MemReq &req);
 

@@ -114,7 +114,7 @@ public:
   PlanState plan_state(int chain) const { return chains_[chain].plan; }
   const Sizes &sizes() const { return sizes_; }
 
-  // every mapped address with its reset value and read-only flag, for the access tests
+  // every mapped register with its reset value and writable bits
   struct RegInfo {
     uint16_t addr;
     uint32_t reset;

@@ -33,6 +33,7 @@ int DfeModel::axi_access(uint32_t addr, bool write, uint32_t wdata, uint8_t strb
   req.addr = target.addr;
   req.wdata = wdata;
   ChainModel &chain = chains_[target.chain];
+  chain.apply_control(regs_.control(target.chain));
   const MemRsp rsp = target.bus == MemBus::LUT ? chain.lut_access(req) : chain.pulse_access(req);
   if (!rsp.valid) return AXI_DECERR;
   if (rsp.err) return AXI_SLVERR;

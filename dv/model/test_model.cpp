@@ -167,6 +167,29 @@ void test_nco() {
         format("%.3f LSB against full scale", worst_bound));
 }
 
+void test_tables() {
+  bool table_ok = true;
+  for (int j = 0; j < duc::NCO_TABLE_SIZE; ++j)
+    table_ok = table_ok && duc::NCO_TABLE[j] == std::lround(65534.0 * std::sin((j + 0.5) * M_PI / 512.0));
+  check(table_ok, "tables: NCO quarter wave is round(65534 sin((j + 0.5) pi / 512))");
+
+  int hb_sum = 0;
+  bool symmetric = true;
+  for (int i = 0; i < duc::HB_TAPS; ++i) {
+    hb_sum += duc::HB_COEF[i];
+    symmetric = symmetric && duc::HB_COEF[i] == duc::HB_COEF[duc::HB_TAPS - 1 - i];
+  }
+  for (int i = 0; i < duc::X3_TAPS; ++i) symmetric = symmetric && duc::X3_COEF[i] == duc::X3_COEF[duc::X3_TAPS - 1 - i];
+  bool phases = true;
+  for (int p = 0; p < duc::X3_PHASES; ++p) {
+    int sum = 0;
+    for (int i = 0; i < duc::X3_PHASE_TAPS; ++i) sum += duc::X3_COEF[3 * i + p];
+    phases = phases && sum == 32768;
+  }
+  check(hb_sum == 32768 && symmetric && phases,
+        "tables: filters symmetric, half-band and every x3 phase sum to 32768", format("half-band %d", hb_sum));
+}
+
 void test_impulse() {
   const std::vector<double> response = table_response();
   double sum = 0.0;
@@ -671,6 +694,15 @@ void test_memory() {
   const int read_pulse = model.axi_access(pulse, false, 0, 0xf, 2, &data);
   const uint32_t pulse_data = data;
   const int missing = model.axi_access(0x4000u + 0x400u * 2u, false, 0, 0xf, 2, &data);
+  // the plan lock rises the clock after the arm's apply clock and refuses a pulse write in that clock
+  DfeInputs in;
+  const int before = model.axi_access(pulse, true, 1u, 0xf, 2, nullptr);
+  in.apb = ApbReq{true, true, uint16_t(0x2000u + 0x010u), 1u, 0xf};
+  model.step(in);
+  const int during = model.axi_access(pulse, true, 2u, 0xf, 2, nullptr);
+  check(before == AXI_OKAY && during == AXI_SLVERR && model.regs().control(1).plan_lock,
+        "memory: a pulse write in the first locked clock is refused", format("%d then %d", before, during));
+
   check(write_lut == AXI_OKAY && write_pulse == AXI_OKAY && read_lut == AXI_OKAY && read_pulse == AXI_OKAY &&
             lut_data == 0x12345678u && pulse_data == 0x0badcafeu && missing == AXI_DECERR,
         "memory: shadow words survive a full reset, a missing branch answers DECERR",
@@ -689,15 +721,15 @@ void test_top(const Sizes &sizes) {
     try {
       DfeInputs in;
       in.tdd_dl_en = true;
-      for (int t = 0; t < 200; ++t) {
+      for (int t = 0; t < 1000; ++t) {
         in.symbol_strobe = t == 0;
         model.step(in);
       }
     } catch (const ModelIncomplete &) {
       threw = true;
     }
-    std::printf("note: units without a model: %s\n", names.c_str());
     check(threw, "top: stand-ins refuse to run with their unit active", names);
+    check(false, "top: every unit has its model", "missing " + names);
     return;
   }
 
@@ -783,6 +815,7 @@ int main(int argc, char **argv) {
   const std::vector<std::pair<const char *, std::function<void()>>> tests = {
       {"timing", test_timing},
       {"nco", test_nco},
+      {"tables", test_tables},
       {"impulse", test_impulse},
       {"float twin", [] { test_float_twin(false); }},
       {"float twin quantized", [] { test_float_twin(true); }},

@@ -8,6 +8,7 @@ targets and exits non-zero when one is missed or a committed output is stale.
 
 import argparse
 import pathlib
+import re
 import sys
 
 import numpy as np
@@ -268,6 +269,28 @@ endpackage
 """
 
 
+NUMBER = re.compile(r"-?\d+(?:\.\d+)?(?:e[-+]?\d+)?")
+
+
+def same_tables(committed, generated):
+    """Equal text, except that unquantized coefficients may differ in their last digits.
+
+    The minimax fit runs in floating point, so another NumPy or BLAS build can
+    move the ideal coefficients by a few ulp. The integers must match exactly.
+    """
+    if committed == generated:
+        return True
+    if NUMBER.sub("#", committed) != NUMBER.sub("#", generated):
+        return False
+    for old, new in zip(NUMBER.findall(committed), NUMBER.findall(generated)):
+        if "." in old or "." in new or "e" in old or "e" in new:
+            if abs(float(old) - float(new)) > 1e-9:
+                return False
+        elif old != new:
+            return False
+    return True
+
+
 def c_array(values, fmt):
     items = [fmt(v) for v in values]
     return "\n".join("    " + ", ".join(items[s:s + 8]) + "," for s in range(0, len(items), 8))
@@ -364,7 +387,7 @@ def main():
     checks = []
     for path, text in outputs.items():
         name = str(path.relative_to(ROOT))
-        checks.append((f"{name} matches the generator", path.exists() and path.read_text() == text))
+        checks.append((f"{name} matches the generator", path.exists() and same_tables(path.read_text(), text)))
     checks.append((f"images at most {IMAGE_TARGET_DB} dBc", quantized["image_db"] <= IMAGE_TARGET_DB))
     checks.append((f"passband ripple within +-{RIPPLE_TARGET_DB} dB",
                    max(-quantized["ripple_min_db"], quantized["ripple_max_db"]) <= RIPPLE_TARGET_DB))

@@ -38,5 +38,5 @@ tb-test: tb-build-reduced
 tb-smoke: tb-build-shipped
 	RESULT_FILE=$(RESULT_FILE) dv/tb/run_tests.sh $(TB_DIR)/shipped/Vtb dv/tb/tests_shipped.txt $(TB_DIR)/logs-shipped 1
 
-tb-throughput: tb-build-reduced
-	RESULT_FILE=$(RESULT_FILE) dv/tb/run_tests.sh $(TB_DIR)/reduced/Vtb dv/tb/tests_throughput.txt $(TB_DIR)/logs 1
+tb-throughput: tb-build-shipped
+	RESULT_FILE=$(RESULT_FILE) dv/tb/run_tests.sh $(TB_DIR)/shipped/Vtb dv/tb/tests_throughput.txt $(TB_DIR)/logs-throughput 1

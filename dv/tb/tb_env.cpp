@@ -19,6 +19,19 @@ std::string format(const char *fmt, ...) {
 
 bool verbose = false;
 
+namespace {
+std::vector<std::string> arguments;
+}
+
+void set_plusargs(int argc, char **argv) { arguments.assign(argv + 1, argv + argc); }
+
+std::string plusarg(const std::string &name) {
+  const std::string prefix = "+" + name + "=";
+  for (const auto &arg : arguments)
+    if (arg.compare(0, prefix.size(), prefix) == 0) return arg.substr(prefix.size());
+  return "";
+}
+
 std::vector<TestCase> &test_registry() {
   static std::vector<TestCase> registry;
   return registry;
@@ -41,7 +54,7 @@ const char *resp_name(int resp) {
 }  // namespace
 
 uint32_t CarrierSource::sample(uint64_t n, Rng &rng) const {
-  const double full = 32767.0 * amplitude;
+  const double full = full_scale * amplitude;
   switch (pattern) {
     case Pattern::ZERO: return 0;
     case Pattern::TONE: {
@@ -93,6 +106,7 @@ Env::Env(const std::string &test, uint64_t seed, uint64_t max_cycles)
   context_->fatalOnError(false);
   top_ = std::make_unique<Vcrb_dfe_top>(context_.get());
   model_ = std::make_unique<crb::DfeModel>(sizes());
+  for (const auto &unit : model_->stand_ins()) std::printf("reference model stand-in: %s\n", unit.c_str());
 
   // quiet inputs before the first edge
   top_->i_clk = 0;
@@ -152,11 +166,16 @@ void Env::drive_inputs() {
   for (int c = 0; c < CHAINS; c++) {
     for (int k = 0; k < CARRIERS; k++) {
       CarrierSource &src = source[c][k];
+
+      // a pause starts after the sample on offer is taken, because tvalid may not fall before that
+      if (src.pause_every > 0 && cycle_ % uint64_t(src.pause_every) == 0) src.pause_due = true;
       if (!src.tvalid) {
+        if (src.pause_due) {
+          src.pause_due = false;
+          src.pause_left = src.pause_length;
+        }
         if (src.pause_left > 0) {
           src.pause_left--;
-        } else if (src.pause_every > 0 && cycle_ % uint64_t(src.pause_every) == 0) {
-          src.pause_left = src.pause_length;
         } else if (rng_.chance(src.valid_prob)) {
           src.tvalid = true;
           src.tdata = src.sample(src.sent, rng_);
@@ -210,6 +229,7 @@ void Env::abort_transfers() {
   }
   apb_queue_.clear();
   apb_active_.reset();
+  apb_gap_ = 0;
   apb_phase_ = 0;
   abort_all(aw_queue_);
   abort_all(w_queue_);

@@ -45,6 +45,10 @@ public:
 
 extern bool verbose;
 
+// value of +name=value on the command line, empty when absent
+std::string plusarg(const std::string &name);
+void set_plusargs(int argc, char **argv);
+
 std::string format(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
 
 class Rng {
@@ -65,6 +69,7 @@ struct CarrierSource {
   double freq = 0.0;        // cycles per input sample
   double amplitude = 0.0;   // of full scale
   double phase = 0.0;
+  double full_scale = 32767.0;
   double valid_prob = 1.0;  // chance to offer the next sample in a clock
   int pause_every = 0;      // clocks between pauses, 0 for none
   int pause_length = 0;
@@ -73,6 +78,7 @@ struct CarrierSource {
   uint32_t tdata = 0;
   uint64_t sent = 0;
   int pause_left = 0;
+  bool pause_due = false;
 
   uint32_t sample(uint64_t n, Rng &rng) const;
 };

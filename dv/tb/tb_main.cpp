@@ -6,6 +6,7 @@
 #include "tb_env.h"
 
 int main(int argc, char **argv) {
+  tb::set_plusargs(argc, argv);
   std::string name;
   uint64_t seed = 1;
   bool list = false;

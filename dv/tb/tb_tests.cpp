@@ -1,4 +1,5 @@
 #include <cmath>
+#include <cstdio>
 
 #include "crb_dfe_regs.h"
 #include "tb_env.h"
@@ -248,11 +249,16 @@ TestRegistrar reg_irq("reg_irq", 200000, [](Env &env) {
 uint32_t lut_addr(int c, int b, int entry) { return CRB_MEM_LUT_BRANCH(c, b) + 4u * uint32_t(entry); }
 uint32_t pulse_addr(int c, int s, int tap) { return CRB_MEM_PULSE_STAGE(c, s) + 4u * uint32_t(tap); }
 
+void axi_write_ok(Env &env, uint32_t addr, const std::vector<uint32_t> &data, uint8_t id = 0) {
+  auto b = env.axi_write(addr, data, 1, id);
+  env.check(b->bresp == crb::AXI_OKAY, format("AXI write %05x answered %d", addr, b->bresp));
+}
+
 // the memories start random in the RTL and zero in the model, so every shadow word is written first
 void fill_shadow(Env &env) {
   for (int c = 0; c < CHAINS; c++) {
-    for (int b = 0; b < BRANCHES; b++) env.axi_write(lut_addr(c, b, 0), random_words(env, 256), 1, uint8_t(b));
-    for (int s = 0; s < STAGES; s++) env.axi_write(pulse_addr(c, s, 0), random_words(env, 128), 1, uint8_t(s));
+    for (int b = 0; b < BRANCHES; b++) axi_write_ok(env, lut_addr(c, b, 0), random_words(env, 256), uint8_t(b));
+    for (int s = 0; s < STAGES; s++) axi_write_ok(env, pulse_addr(c, s, 0), random_words(env, 128), uint8_t(s));
   }
 }
 
@@ -445,13 +451,18 @@ TestRegistrar datapath_saturate("datapath_saturate", 200000, [](Env &env) {
 
 TestRegistrar smoke("smoke", 100000, [](Env &env) {
   datapath(env, {{{-40.0, 0x3000}, {25.0, 0x2000}, {60.0, 0x2800}, {-80.0, 0x1800}}}, 6000, 0.5);
+  if (CHAINS == 4 && CARRIERS == 4 && STAGES == 3 && GENERATORS == 8 && BRANCHES == 12)
+    env.check(env.apb_read(CRB_CONFIG) == 0x000C8344u, "CRB_CONFIG of the shipped build is not 0x000C8344");
   require_signal(env, 2000);
 });
 
 // reset under traffic
 
+void prime_banks(Env &env, const std::vector<std::pair<double, uint16_t>> &plan);
+
 TestRegistrar reset_midtraffic("reset_midtraffic", 400000, [](Env &env) {
-  datapath(env, {{{15.0, 0x4000}, {-45.0, 0x3000}}}, 5000, 0.6);
+  datapath(env, {{{15.0, 0x4000}, {-45.0, 0x3000}}}, 2000, 0.6);
+  prime_banks(env, {{15.0, 0x4000}, {-45.0, 0x3000}});
 
   // traffic on every port, then the full reset in the middle of it
   env.axi_valid_prob = 0.8;
@@ -472,13 +483,14 @@ TestRegistrar reset_midtraffic("reset_midtraffic", 400000, [](Env &env) {
     op->addr = chain_reg(0, CRB_CH_STATUS);
     env.apb_queue(op);
   }
-  env.run(37);
+  env.run(uint64_t(env.rng().range(1, 300)));
   env.set_reset(true);
-  env.run(5);
+  env.run(uint64_t(env.rng().range(1, 10)));
   env.set_reset(false);
   env.check(env.apb_idle() && env.axi_idle(), "transfers left over after the reset");
 
   // an APB and an AXI access in the first clock after the reset
+  env.axi_valid_prob = 1.0;
   auto op = std::make_shared<ApbOp>();
   op->addr = CRB_ID;
   env.apb_queue(op);
@@ -492,6 +504,9 @@ TestRegistrar reset_midtraffic("reset_midtraffic", 400000, [](Env &env) {
   w->beats = 4;
   w->data = random_words(env, 4);
   env.axi_queue(w);
+  env.tick();
+  env.check(env.top().i_psel && env.top().i_arvalid && env.top().i_awvalid && env.top().i_wvalid,
+            "the accesses did not start in the first clock after the reset");
   env.wait_until([&] { return op->done && r->done && w->done; }, 2000, "accesses after reset");
   env.check(op->rdata == CRB_ID_VALUE, "CRB_ID wrong after reset");
   env.check(!r->aborted && !w->aborted, "burst lost after reset");
@@ -544,20 +559,24 @@ TestRegistrar plan_midsymbol("plan_midsymbol", 600000, [](Env &env) {
 
 TestRegistrar plan_lock("plan_lock", 600000, [](Env &env) {
   datapath(env, {{{15.0, 0x4000}}}, 2000, 0.6);
+  int refused = 0;
+  std::vector<std::shared_ptr<AxiBurst>> writes;
   for (int round = 0; round < 3; round++) {
     arm_plan(env, 0, {{-30.0 + 20 * round, 0x3000}});
 
     // writes every few clocks until the lock clears; the model decides each answer
     const uint64_t limit = env.cycle() + 3 * SYMBOL_CLOCKS;
     while (env.cycle() < limit) {
-      env.apb_write(chain_reg(0, CRB_CH_CAR_FREQ(0)), freq_word(-30.0 + 20 * round));
-      env.apb_write(chain_reg(0, CRB_CH_CFR_THRESH(0)), 0xffff);
+      const bool frequency = env.apb_write(chain_reg(0, CRB_CH_CAR_FREQ(0)), freq_word(-30.0 + 20 * round));
+      const bool threshold = env.apb_write(chain_reg(0, CRB_CH_CFR_THRESH(0)), 0xffff);
+      refused += frequency + threshold;
       auto w = std::make_shared<AxiBurst>();
       w->write = true;
       w->addr = pulse_addr(0, 0, env.rng().range(0, 127));
       w->beats = 1;
       w->data = random_words(env, 1);
       env.axi_queue(w);
+      writes.push_back(w);
       uint32_t status = 0;
       env.model().regs().peek(chain_reg(0, CRB_CH_STATUS), &status);
       if (!(status & CRB_CH_STATUS_PLAN_LOCK)) break;
@@ -566,6 +585,10 @@ TestRegistrar plan_lock("plan_lock", 600000, [](Env &env) {
     env.apb_write_ok(chain_reg(0, CRB_CH_CAR_FREQ(0)), freq_word(-30.0 + 20 * round));
   }
   env.wait_until([&] { return env.axi_idle(); }, 10000, "AXI queue");
+  int axi_refused = 0;
+  for (const auto &w : writes) axi_refused += w->bresp == crb::AXI_SLVERR;
+  env.check(refused > 10 && axi_refused > 5,
+            format("only %d APB and %d AXI writes refused during the lock", refused, axi_refused));
   require_signal(env, 5000);
 });
 
@@ -693,11 +716,19 @@ std::vector<uint32_t> lut_table(Env &env, int branch, double strength) {
 }
 
 void write_tables(Env &env, int c, double strength) {
-  for (int b = 0; b < BRANCHES; b++) env.axi_write(lut_addr(c, b, 0), lut_table(env, b, strength), 1, uint8_t(b));
+  for (int b = 0; b < BRANCHES; b++) axi_write_ok(env, lut_addr(c, b, 0), lut_table(env, b, strength), uint8_t(b));
 }
 
+// the shadow bank takes writes once the plan lock and the drain are over
 void write_pulses(Env &env, int c, double scale) {
-  for (int s = 0; s < STAGES; s++) env.axi_write(pulse_addr(c, s, 0), pulse_shape(scale), 1, uint8_t(s));
+  env.wait_until(
+      [&] {
+        uint32_t status = 0;
+        env.model().regs().peek(chain_reg(c, CRB_CH_STATUS), &status);
+        return (status & (CRB_CH_STATUS_PLAN_LOCK | CRB_CH_STATUS_PULSE_DRAIN)) == 0;
+      },
+      4 * SYMBOL_CLOCKS, format("the pulse banks of chain %d to be free", c));
+  for (int s = 0; s < STAGES; s++) axi_write_ok(env, pulse_addr(c, s, 0), pulse_shape(scale), uint8_t(s));
 }
 
 void swap_tables(Env &env, int c) {
@@ -731,7 +762,12 @@ void prime_banks(Env &env, const std::vector<std::pair<double, uint16_t>> &plan)
       swap_tables(env, c);
       arm_plan(env, c, plan);
     }
-    for (int c = 0; c < CHAINS; c++) wait_plan_idle(env, c, 4 * SYMBOL_CLOCKS);
+    for (int c = 0; c < CHAINS; c++) {
+      wait_plan_idle(env, c, 4 * SYMBOL_CLOCKS);
+      env.apb_read(chain_reg(c, CRB_CH_STATUS));
+      if (round == 1)
+        for (int s = 0; s < STAGES; s++) env.axi_read(pulse_addr(c, s, 0), 128);
+    }
   }
 }
 
@@ -758,11 +794,32 @@ void read_cfr_counters(Env &env) {
   }
 }
 
+// pulse shadow ownership across plan flips, as seen on the memory port and in the status
+TestRegistrar pulse_bank_flip("pulse_bank_flip", 600000, [](Env &env) {
+  const std::vector<std::pair<double, uint16_t>> plan = {{-30.0, 0x3000}};
+  datapath(env, {plan}, 100, 0.5);
+  for (int round = 0; round < 4; round++) {
+    for (int c = 0; c < CHAINS; c++) {
+      wait_plan_idle(env, c, 4 * SYMBOL_CLOCKS);
+      for (int s = 0; s < STAGES; s++) axi_write_ok(env, pulse_addr(c, s, 0), random_words(env, 128), uint8_t(s));
+      for (int s = 0; s < STAGES; s++) env.axi_read(pulse_addr(c, s, 0), 128);
+      arm_plan(env, c, plan);
+    }
+    for (int c = 0; c < CHAINS; c++) {
+      wait_plan_idle(env, c, 4 * SYMBOL_CLOCKS);
+      env.apb_read(chain_reg(c, CRB_CH_STATUS));
+      if (round > 0)
+        for (int s = 0; s < STAGES; s++) env.axi_read(pulse_addr(c, s, 0), 128);
+    }
+  }
+});
+
 TestRegistrar cfr_stage0("cfr_stage0", 1000000, [](Env &env) {
   const std::vector<std::pair<double, uint16_t>> plan = {{-30.0, 0x2800}, {25.0, 0x2800}};
   datapath(env, {plan}, 100, 0.5);
   prime_banks(env, plan);
   for (int c = 0; c < CHAINS; c++) {
+    for (int s = 0; s < STAGES; s++) env.axi_read(pulse_addr(c, s, 0), 128);
     env.apb_write_ok(chain_reg(c, CRB_CH_CFR_CTRL(0)), 8);
     env.apb_write_ok(chain_reg(c, CRB_CH_CFR_THRESH(0)), 0x2000);
     arm_plan(env, c, plan);
@@ -861,8 +918,9 @@ TestRegistrar out_cond_settings("out_cond_settings", 600000, [](Env &env) {
   require_signal(env, 15000);
 });
 
-// two samples per clock on every chain over a million clocks, with every kind of change
-TestRegistrar throughput("throughput", 1100000, [](Env &env) {
+// two samples per clock on every chain, with LUT swaps, plan changes and TDD transitions every few
+// thousand clocks
+void mixed_changes(Env &env, uint64_t target) {
   const std::vector<std::pair<double, uint16_t>> plan = {{-30.0, 0x3000}, {25.0, 0x3000}};
   datapath(env, {plan}, 100, 0.7);
   prime_banks(env, plan);
@@ -880,17 +938,45 @@ TestRegistrar throughput("throughput", 1100000, [](Env &env) {
   uint64_t beats_before[TB_CHAINS];
   for (int c = 0; c < CHAINS; c++) beats_before[c] = env.dac_beats[c];
   int round = 0;
-  while (env.beat_clocks - start < 1000000) {
-    const int c = round % CHAINS;
+  while (env.beat_clocks - start < target) {
     if (round % 2 == 0) {
-      write_tables(env, c, 0.05 * (round % 5));
-      random_taps(env, c);
-      swap_tables(env, c);
+      // part of one table and new delays, then a swap on every chain
+      for (int c = 0; c < CHAINS; c++) {
+        const int b = round / 2 % BRANCHES;
+        const int first = 64 * (round / 2 % 4);
+        const auto table = lut_table(env, b, 0.05 * (round % 5));
+        axi_write_ok(env, lut_addr(c, b, first),
+                     std::vector<uint32_t>(table.begin() + first, table.begin() + first + 64), uint8_t(c));
+        random_taps(env, c);
+        env.apb_write_ok(chain_reg(c, CRB_CH_IRQ_STATUS), CRB_CH_IRQ_SWAP_DONE);
+        env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
+      }
+      env.wait_until(
+          [&] {
+            for (int c = 0; c < CHAINS; c++) {
+              uint32_t flags = 0;
+              env.model().regs().peek(chain_reg(c, CRB_CH_IRQ_STATUS), &flags);
+              if (!(flags & CRB_CH_IRQ_SWAP_DONE)) return false;
+            }
+            return true;
+          },
+          4 * SYMBOL_CLOCKS, "the LUT swaps of every chain");
     } else {
-      wait_plan_idle(env, c, 4 * SYMBOL_CLOCKS);
+      // a new plan with a new pulse on one stage for every chain
       const double mhz = -60.0 + 11.0 * (round % 11);
-      write_pulses(env, c, 0.3 + 0.05 * (round % 7));
-      arm_plan(env, c, {{mhz, uint16_t(0x2800 + 0x100 * (round % 8))}, {mhz + 70.0, 0x2000}});
+      for (int c = 0; c < CHAINS; c++) {
+        wait_plan_idle(env, c, 4 * SYMBOL_CLOCKS);
+        env.wait_until(
+            [&] {
+              uint32_t status = 0;
+              env.model().regs().peek(chain_reg(c, CRB_CH_STATUS), &status);
+              return (status & CRB_CH_STATUS_PULSE_DRAIN) == 0;
+            },
+            SYMBOL_CLOCKS, "the pulse drain");
+        const int stage = round / 2 % STAGES;
+        axi_write_ok(env, pulse_addr(c, stage, 0), pulse_shape(0.3 + 0.05 * (round % 7)), uint8_t(stage));
+        arm_plan(env, c, {{mhz + 3.0 * c, uint16_t(0x2800 + 0x100 * (round % 8))}, {mhz + 70.0, 0x2000}});
+      }
     }
     env.run(uint64_t(env.rng().range(1000, 3000)));
     round++;
@@ -900,9 +986,291 @@ TestRegistrar throughput("throughput", 1100000, [](Env &env) {
     env.check(env.dac_beats[c] - beats_before[c] == clocks,
               format("chain %d moved %llu beats in %llu clocks", c,
                      (unsigned long long)(env.dac_beats[c] - beats_before[c]), (unsigned long long)clocks));
-  std::printf("throughput: %llu clocks, %d changes, %llu DAC beats compared\n", (unsigned long long)clocks, round,
-              (unsigned long long)env.compared_beats);
-  require_signal(env, 500000);
+  read_cfr_counters(env);
+  uint32_t detected = 0;
+  for (int c = 0; c < CHAINS; c++) {
+    uint32_t count = 0;
+    env.model().regs().peek(chain_reg(c, CRB_CH_CNT_PEAK_DET(0)), &count);
+    env.check(count > 0, format("no CFR peak detected on chain %d", c));
+    detected += count;
+  }
+  std::printf("%llu clocks, %d rounds of changes, %llu DAC beats compared, %u peaks detected in stage 0\n",
+              (unsigned long long)clocks, round, (unsigned long long)env.compared_beats, detected);
+  require_signal(env, clocks / 2);
+}
+
+TestRegistrar throughput("throughput", 1100000, [](Env &env) { mixed_changes(env, 1000000); });
+
+TestRegistrar smoke_changes("smoke_changes", 200000, [](Env &env) { mixed_changes(env, 40000); });
+
+// two chains with one plan and one constant input give equal outputs; a chain reset of one of them
+// keeps its NCO running, so the outputs are equal again once the filters have refilled
+TestRegistrar chain_reset_phase("chain_reset_phase", 600000, [](Env &env) {
+  env.check(CHAINS >= 2, "needs two chains");
+  env.reset();
+  start_timing(env);
+  for (int c = 0; c < 2; c++) {
+    CarrierSource &src = env.source[c][0];
+    src.pattern = CarrierSource::Pattern::TONE;
+    src.freq = 0.0;
+    src.amplitude = 0.5;
+    src.phase = 0.4;
+    env.apb_write_ok(chain_reg(c, CRB_CH_CAR_FREQ(0)), freq_word(50.0));
+    env.apb_write_ok(chain_reg(c, CRB_CH_CAR_PHASE(0)), 0x12345678u);
+    env.apb_write_ok(chain_reg(c, CRB_CH_CAR_CTRL(0)), car_ctrl(true, 0x4000));
+  }
+  for (int c = 0; c < 2; c++) env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
+
+  auto compare_chains = [&](uint64_t clocks) {
+    uint64_t equal = 0;
+    for (uint64_t n = 0; n < clocks; n++) {
+      env.tick();
+      const uint64_t a = env.top().o_dac_tdata[0];
+      const uint64_t b = env.top().o_dac_tdata[1];
+      env.check(a == b, format("chain outputs differ: %016llx and %016llx", (unsigned long long)a,
+                               (unsigned long long)b));
+      equal += a != 0;
+    }
+    env.check(equal > clocks / 2, "the chains carry no signal");
+  };
+
+  for (int c = 0; c < 2; c++) wait_plan_idle(env, c, 4 * SYMBOL_CLOCKS);
+  env.run(500);
+  compare_chains(2000);
+  for (int round = 0; round < 3; round++) {
+    env.apb_write_ok(CRB_CTRL, CRB_CTRL_CHAIN_RESET(1));
+    env.run(uint64_t(env.rng().range(100, 700)));
+    env.apb_write_ok(CRB_CTRL, 0);
+    env.run(1000);
+    compare_chains(3000);
+  }
+});
+
+// random upconverter traffic: plans, strobes on and off the grid, short chain resets next to a plan
+// being taken, and sources that pause
+TestRegistrar duc_random("duc_random", 1500000, [](Env &env) {
+  env.reset();
+  start_timing(env, 1500);
+  for (int c = 0; c < CHAINS; c++)
+    for (int k = 0; k < CARRIERS; k++) {
+      tone(env, c, k, 0.011 * (k + 1) + 0.003 * c, 0.4 + 0.1 * k);
+      if (k % 2) env.source[c][k].pattern = CarrierSource::Pattern::RANDOM;
+    }
+
+  for (int round = 0; round < 60; round++) {
+    const int c = env.rng().range(0, CHAINS - 1);
+    wait_plan_idle(env, c, 4 * 1500);
+    for (int k = 0; k < CARRIERS; k++) {
+      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_FREQ(k)), uint32_t(env.rng().next()) >> 2);
+      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_PHASE(k)), uint32_t(env.rng().next()));
+      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_CTRL(k)),
+                       car_ctrl(env.rng().chance(0.8), uint16_t(env.rng().range(0, 0xffff))));
+      env.source[c][k].valid_prob = env.rng().chance(0.7) ? 1.0 : 0.3 + 0.1 * env.rng().range(0, 5);
+    }
+    env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
+    if (env.rng().chance(0.3)) env.timing.extra.insert(off_grid(env, uint64_t(env.rng().range(20, 900)), 1));
+    if (env.rng().chance(0.3)) env.timing.extra.insert(env.since_reset() + uint64_t(env.rng().range(20, 900)));
+
+    // a chain reset shortly after the plan is taken, or at a random point
+    if (env.rng().chance(0.5)) {
+      env.wait_until(
+          [&] {
+            uint32_t status = 0;
+            env.model().regs().peek(chain_reg(c, CRB_CH_STATUS), &status);
+            return (status & CRB_CH_STATUS_PLAN_ARMED) == 0;
+          },
+          4 * 1500, "the plan to be taken");
+      env.run(uint64_t(env.rng().range(0, 12)));
+    } else {
+      env.run(uint64_t(env.rng().range(0, 1500)));
+    }
+    if (env.rng().chance(0.6)) {
+      env.apb_write_ok(CRB_CTRL, CRB_CTRL_CHAIN_RESET(c));
+      env.run(uint64_t(env.rng().range(1, 60)));
+      env.apb_write_ok(CRB_CTRL, 0);
+    }
+    env.run(uint64_t(env.rng().range(100, 1500)));
+  }
+  for (int c = 0; c < CHAINS; c++)
+    for (int k = 0; k < CARRIERS; k++) env.apb_read(chain_reg(c, CRB_CH_CNT_UNDERFLOW(k)));
+  env.apb_read(CRB_IRQ_STATUS);
+  require_signal(env, 20000);
+});
+
+// AXI writes back to back around swap and plan edges: every answer is decided by the model at the clock
+// the beat reaches its unit
+std::shared_ptr<AxiBurst> single_write(Env &env, uint32_t addr) {
+  auto w = std::make_shared<AxiBurst>();
+  w->write = true;
+  w->addr = addr;
+  w->beats = 1;
+  w->id = uint8_t(env.rng().range(0, 15));
+  w->data = random_words(env, 1);
+  env.axi_queue(w);
+  return w;
+}
+
+TestRegistrar swap_race("swap_race", 1000000, [](Env &env) {
+  const std::vector<std::pair<double, uint16_t>> plan = {{-30.0, 0x3000}, {25.0, 0x3000}};
+  datapath(env, {plan}, 100, 0.7);
+  prime_banks(env, plan);
+  for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
+
+  int refused = 0, accepted = 0;
+  for (int round = 0; round < 8; round++) {
+    const int c = round % CHAINS;
+    write_tables(env, c, 0.05 * round);
+    std::vector<std::shared_ptr<AxiBurst>> writes;
+    auto request = std::make_shared<ApbOp>();
+    request->write = true;
+    request->addr = chain_reg(c, CRB_CH_SWAP);
+    request->wdata = CRB_CH_SWAP_REQUEST;
+    env.apb_queue(request);
+    for (int n = 0; n < 40; n++) writes.push_back(single_write(env, lut_addr(c, n % BRANCHES, n)));
+    env.wait_until([&] { return env.axi_idle() && request->done; }, 20000, "writes around the swap request");
+
+    // keep writing until the swap is done, then a little longer
+    uint32_t status = CRB_CH_STATUS_SWAP_PENDING;
+    while (status & CRB_CH_STATUS_SWAP_PENDING) {
+      writes.push_back(single_write(env, lut_addr(c, 0, env.rng().range(0, 255))));
+      env.wait_until([&] { return env.axi_idle(); }, 2000, "a write during the swap");
+      env.model().regs().peek(chain_reg(c, CRB_CH_STATUS), &status);
+    }
+    for (int n = 0; n < 20; n++) writes.push_back(single_write(env, lut_addr(c, 1 % BRANCHES, n)));
+    env.wait_until([&] { return env.axi_idle(); }, 20000, "writes after the swap");
+    for (const auto &w : writes) (w->bresp == crb::AXI_SLVERR ? refused : accepted)++;
+
+    // rewrite the shadow so that the next swap brings in known tables
+    write_tables(env, c, 0.05 * round);
+    for (int b = 0; b < BRANCHES; b++) env.axi_read(lut_addr(c, b, 0), 256);
+  }
+  env.check(refused > 0 && accepted > 0, format("%d writes refused and %d accepted, expected both", refused, accepted));
+  require_signal(env, 10000);
+});
+
+TestRegistrar pulse_race("pulse_race", 1000000, [](Env &env) {
+  const std::vector<std::pair<double, uint16_t>> plan = {{-30.0, 0x3000}, {25.0, 0x3000}};
+  datapath(env, {plan}, 100, 0.7);
+  prime_banks(env, plan);
+
+  int refused = 0, accepted = 0;
+  for (int round = 0; round < 6; round++) {
+    const int c = round % CHAINS;
+    std::vector<std::shared_ptr<AxiBurst>> writes;
+    env.run(uint64_t(env.rng().range(0, int(SYMBOL_CLOCKS))));
+    auto arm = std::make_shared<ApbOp>();
+    arm->write = true;
+    arm->addr = chain_reg(c, CRB_CH_PLAN_ARM);
+    arm->wdata = CRB_CH_PLAN_ARM_ARM;
+    env.apb_queue(arm);
+    uint32_t status = CRB_CH_STATUS_PLAN_LOCK;
+    int after = 0;
+    while (after < 30) {
+      writes.push_back(single_write(env, pulse_addr(c, env.rng().range(0, STAGES - 1), env.rng().range(0, 127))));
+      env.wait_until([&] { return env.axi_idle(); }, 2000, "a pulse write");
+      env.model().regs().peek(chain_reg(c, CRB_CH_STATUS), &status);
+      if (arm->done && !(status & (CRB_CH_STATUS_PLAN_LOCK | CRB_CH_STATUS_PULSE_DRAIN))) after++;
+    }
+    for (const auto &w : writes) (w->bresp == crb::AXI_SLVERR ? refused : accepted)++;
+    write_pulses(env, c, 0.4);
+    for (int s = 0; s < STAGES; s++) env.axi_read(pulse_addr(c, s, 0), 128);
+  }
+  env.check(refused > 0 && accepted > 0, format("%d writes refused and %d accepted, expected both", refused, accepted));
+  require_signal(env, 10000);
+});
+
+// chain reset while a plan is in flight or armed and while a swap is pending
+TestRegistrar chain_reset_plan("chain_reset_plan", 1500000, [](Env &env) {
+  const std::vector<std::pair<double, uint16_t>> plan = {{-30.0, 0x3000}, {25.0, 0x3000}};
+  datapath(env, {plan}, 100, 0.7);
+  prime_banks(env, plan);
+  for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
+
+  for (int round = 0; round < 12; round++) {
+    const int c = round % CHAINS;
+    wait_plan_idle(env, c, 4 * SYMBOL_CLOCKS);
+    write_tables(env, c, 0.03 * round);
+    write_pulses(env, c, 0.3 + 0.02 * round);
+    arm_plan(env, c, {{-50.0 + 9 * round, 0x2800}, {40.0, 0x2000}});
+    env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
+
+    // the reset lands before, at or after the strobe, depending on the round
+    env.run(uint64_t(env.rng().range(0, int(SYMBOL_CLOCKS) + 300)));
+    env.apb_write_ok(CRB_CTRL, CRB_CTRL_CHAIN_RESET(c));
+    env.apb_read(chain_reg(c, CRB_CH_STATUS));
+    env.run(uint64_t(env.rng().range(10, 400)));
+
+    // release it and access the chain in the first clock after the reset ends
+    auto release = std::make_shared<ApbOp>();
+    release->write = true;
+    release->addr = CRB_CTRL;
+    release->wdata = 0;
+    env.apb_queue(release);
+    env.wait_until([&] { return !env.model().regs().control(c).flush; }, 200, "the chain reset to end");
+    auto status = std::make_shared<ApbOp>();
+    status->addr = chain_reg(c, CRB_CH_STATUS);
+    env.apb_queue(status);
+    auto read = std::make_shared<AxiBurst>();
+    read->addr = pulse_addr(c, 0, 0);
+    read->beats = 8;
+    env.axi_queue(read);
+    env.wait_until([&] { return env.apb_idle() && env.axi_idle(); }, 2000, "accesses after the chain reset");
+    env.apb_read(chain_reg(c, CRB_CH_IRQ_STATUS));
+  }
+  for (int c = 0; c < CHAINS; c++) {
+    wait_plan_idle(env, c, 4 * SYMBOL_CLOCKS);
+    env.apb_read(chain_reg(c, CRB_CH_STATUS));
+  }
+  env.run(3000);
+  require_signal(env, 10000);
+});
+
+// pulse read-back while the generators are busy: every read burst finishes within a fixed bound
+TestRegistrar pulse_readback_busy("pulse_readback_busy", 1000000, [](Env &env) {
+  const std::vector<std::pair<double, uint16_t>> plan = {{-30.0, 0x3800}, {25.0, 0x3800}};
+  datapath(env, {plan}, 100, 0.7);
+  prime_banks(env, plan);
+  cfr_on(env, 0x1800);
+  for (int c = 0; c < CHAINS; c++) arm_plan(env, c, plan);
+  for (int c = 0; c < CHAINS; c++) wait_plan_idle(env, c, 4 * SYMBOL_CLOCKS);
+  uint64_t worst = 0;
+  for (int n = 0; n < 60; n++) {
+    const uint64_t start = env.cycle();
+    env.axi_read(pulse_addr(n % CHAINS, n % STAGES, 0), 128);
+    worst = std::max(worst, env.cycle() - start);
+  }
+  env.check(worst < 128 + 64, format("a 128-beat pulse read took %llu clocks", (unsigned long long)worst));
+  read_cfr_counters(env);
+  require_signal(env, 5000);
+});
+
+// upconverter spectrum capture for the spectral check script
+TestRegistrar duc_spectrum("duc_spectrum", 200000, [](Env &env) {
+  const std::string path = plusarg("capture");
+  env.check(!path.empty(), "no +capture=PATH given");
+  env.reset();
+  start_timing(env);
+  CarrierSource &src = env.source[0][0];
+  src.pattern = CarrierSource::Pattern::TONE;
+  src.freq = 10.1 / 122.88;
+  src.amplitude = 0.7;
+  src.full_scale = 32768.0;
+  src.phase = 0.0;
+  env.apb_write_ok(chain_reg(0, CRB_CH_CAR_FREQ(0)), uint32_t(std::llround(60e6 / 737.28e6 * 4294967296.0)));
+  env.apb_write_ok(chain_reg(0, CRB_CH_CAR_PHASE(0)), 0x01234567u);
+  env.apb_write_ok(chain_reg(0, CRB_CH_CAR_CTRL(0)), car_ctrl(true, 0x4000));
+  env.apb_write_ok(chain_reg(0, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
+  env.wait_until([&] { return env.top().o_dac_tdata[0] != 0; }, 20000, "the first DAC beat with samples");
+  env.run(1024);
+
+  FILE *file = std::fopen(path.c_str(), "w");
+  env.check(file != nullptr, "cannot open " + path);
+  for (int n = 0; n < 33000; n++) {
+    std::fprintf(file, "%016llx\n", (unsigned long long)env.top().o_dac_tdata[0]);
+    env.tick();
+  }
+  std::fclose(file);
+  require_signal(env, 30000);
 });
 
 }  // namespace

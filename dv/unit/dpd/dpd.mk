@@ -27,4 +27,4 @@ $(DPD_UNIT_BUILD)/b%/dpd_unit_tb: $(DPD_UNIT_SOURCES)
 # a build that fails leaves its binary missing, which the runner reports as a failure
 dpd-unit:
 	-$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory dpd-unit-build
-	python3 dv/unit/dpd/run_dpd_unit.py $(if $(RESULT_FILE),--result-file $(RESULT_FILE)) $(DPD_UNIT_BINARIES)
+	python3 dv/unit/dpd/run_unit.py $(if $(RESULT_FILE),--result-file $(RESULT_FILE)) $(DPD_UNIT_BINARIES)

@@ -508,6 +508,7 @@ struct RandomOptions {
   double flush_chance = 0.0;
   double swap_chance = 0.01;
   double tap_change = 0.001;
+  double tap_change_pending = 0.0;
   double gap_chance = 0.0;
   int min_swaps = 10;
   int min_sat = 0;
@@ -521,21 +522,25 @@ void run_random(Bench &bench, const RandomOptions &options) {
   bench.compare_samples = true;
 
   int flush_left = 0;
+  bool flush_idle = true;
   int quiet = 0;
   for (int k = 0; k < options.clocks; k++) {
     const auto &ev = bench.model.events();
     bench.in = source.next(bench);
 
+    // upstream units send idle beats during a flush, but the actuator must
+    // remove live ones too, so half the flushes keep the source running
     bool flush_ended = false;
     if (flush_left > 0) {
       flush_left--;
       bench.flush = flush_left > 0;
       flush_ended = !bench.flush;
-      if (bench.flush) bench.in = Beat{};
+      if (bench.flush && flush_idle) bench.in = Beat{};
     } else if (options.flush_chance > 0 && bench.chance(options.flush_chance)) {
       flush_left = bench.rand_int(1, 40);
+      flush_idle = bench.chance(0.5);
       bench.flush = true;
-      bench.in = Beat{};
+      if (flush_idle) bench.in = Beat{};
       if (ev.swap_pending) bench.flush_with_pending++;
     }
 
@@ -551,9 +556,11 @@ void run_random(Bench &bench, const RandomOptions &options) {
         bench.swap_req = true;
         quiet = 2;
       }
-    } else if (bench.chance(0.02)) {
-      // the register file never sends this, and the actuator must ignore it
-      bench.swap_req = true;
+    } else {
+      // the register file never sends these; the actuator ignores the request
+      // and takes the delays as they are one clock after the decision
+      if (bench.chance(0.02)) bench.swap_req = true;
+      if (bench.chance(options.tap_change_pending)) random_taps(bench);
     }
 
     // writes are hammered around a pending swap to probe the refusal edges
@@ -600,10 +607,18 @@ void test_random_wide(Bench &bench) {
   run_random(bench, options);
 }
 
+void test_tap_while_pending(Bench &bench) {
+  RandomOptions options;
+  options.clocks = 100000;
+  options.tap_change_pending = 0.3;
+  run_random(bench, options);
+}
+
 void test_bypass(Bench &bench) {
   RandomOptions options;
   options.clocks = 100000;
   options.bypass_toggle = 0.002;
+  options.gap_chance = 0.03;
   options.min_sat = 0;
   run_random(bench, options);
 }
@@ -1086,6 +1101,7 @@ const Test TESTS[] = {
     {"pending_refusal", test_pending_refusal},
     {"saturation", test_saturation},
     {"bypass", test_bypass},
+    {"tap_while_pending", test_tap_while_pending},
     {"flush", test_flush},
     {"swap_edges", test_swap_edges},
     {"flush_edges", test_flush_edges},

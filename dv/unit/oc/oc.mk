@@ -25,5 +25,5 @@ $(OC_UNIT_BINARY): $(OC_UNIT_SOURCES)
 # a build that fails leaves its binary missing, which the runner reports as a failure
 oc-unit:
 	-$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory oc-unit-build
-	python3 dv/unit/dpd/run_dpd_unit.py --suite oc-unit $(if $(RESULT_FILE),--result-file $(RESULT_FILE)) \
+	python3 dv/unit/dpd/run_unit.py --suite oc-unit $(if $(RESULT_FILE),--result-file $(RESULT_FILE)) \
 	  $(OC_UNIT_BINARY)

@@ -32,9 +32,12 @@ def run_one(binary, name, seed):
         return name, False, f"time-out after {TIME_LIMIT} s"
     verdict = None
     for line in result.stdout.splitlines():
-        if line.startswith(f"PASS {name}"):
+        words = line.split()
+        if len(words) < 2 or words[1].rstrip(":") != name:
+            continue
+        if words[0] == "PASS":
             verdict = (True, "")
-        elif line.startswith(f"FAIL {name}"):
+        elif words[0] == "FAIL":
             verdict = (False, line.split(": ", 1)[-1])
     if verdict is None:
         lines = (result.stdout + result.stderr).strip().splitlines()

@@ -12,8 +12,8 @@ The reference model is a C++ transaction-level model of Crabapple-DFE, written f
 | `crb_model_dpd.{h,cpp}` | `DpdActuatorModel` (`crb_dpd_actuator`) |
 | `crb_model_oc.{h,cpp}` | `OutCondModel` (`crb_out_cond`) |
 | `crb_model_dac.{h,cpp}` | `DacPortModel` (`crb_dac_port`) |
-| `crb_model_chain.{h,cpp}` | `ChainModel` (`crb_tx_chain`), `ChainControl`, `ChainStatus` |
-| `crb_model_regs.{h,cpp}` | `RegModel` (`crb_regs` and `crb_axi_mem`) |
+| `crb_model_chain.{h,cpp}` | `ChainModel` (`crb_tx_chain`) |
+| `crb_model_regs.{h,cpp}` | `RegModel` (`crb_regs` and the decode of `crb_axi_mem`), `ChainControl`, `ChainStatus`, `Sizes` |
 | `crb_model_top.{h,cpp}` | `DfeModel` (`crb_dfe_top`) |
 | `test_model.cpp` | self-test of the model, run by `make model-test` |
 
@@ -21,7 +21,7 @@ The reference model is a C++ transaction-level model of Crabapple-DFE, written f
 
 One call of `step()` is one clock. Before the call, the setters give the values of the unit's input ports during that clock, and `in` is its `i_stream`. The call returns `o_stream` during the same clock, and afterwards `events()` holds the unit's other outputs during that clock. The registered state then moves on to the next clock. A unit of latency L therefore returns at clock t what it computed from its input at clock t − L, and units are chained by passing one unit's return value straight into the next unit's `step()` in the same clock, as the wires of `crb_tx_chain` do.
 
-A memory request is given with `mem_access(req)` in the clock in which the request is on `i_mem_req`, before that clock's `step()`. The method decides with the state that the unit holds during that clock (its status outputs as they are in that clock), applies an accepted write, and returns the response that the unit puts on `o_mem_rsp` MEM_RSP_LATENCY clocks later. The chain model delays it. `valid` is always set in the returned response, `err` is set for a refused access, and `rdata` matters only for an accepted read.
+A memory request is given with `mem_access(req)` in the clock in which the request is on `i_mem_req`, before that clock's `step()`. The method decides with the state that the unit holds during that clock (its status outputs as they are in that clock), applies an accepted write, and returns the response that the unit puts on `o_mem_rsp` MEM_RSP_LATENCY clocks later. `ChainModel` passes it on at once, and `DfeModel::axi_access()` turns it into the AXI response of the beat. `valid` is always set in the returned response, `err` is set for a refused access, and `rdata` matters only for an accepted read.
 
 Nothing in a unit model depends on the random initial state of the RTL. Memory contents start at zero in the model, so a test must write every word it relies on, both banks included, before it compares.
 
@@ -53,6 +53,12 @@ A unit whose model is not yet in the tree is replaced in `ChainModel` by a stand
 
 `DucFloatModel` has the structure of `DucModel` (gain, half-band, ×3 interpolator, NCO, mixer, combiner) in double precision, with the unquantized filter coefficients of `crb_duc_tables.h`, an exact oscillator and no rounding or saturation. It works one input slot at a time and is aligned to the fixed model through the accumulator value. `use_quantized_coefficients(true)` gives it the fixed coefficients, so that only the arithmetic differs.
 
+## Spectral check
+
+`dv/scripts/duc_spectrum.py` judges a DAC capture of one chain that carries a single tone carrier. The capture holds one beat per line as the 16 hexadecimal digits of `o_dac_tdata`, and lines that start with `#` are ignored. The script takes the strongest tone as the carrier, measures the images at the carrier plus 1 to 5 times 122.88 MHz with a Kaiser window (β = 38), and counts every other spur as an NCO spur. Images must be at least 70 dB and other spurs at least 90 dB below the carrier. It exits with 1 on a missed limit and with 2 on a missing or malformed capture or one shorter than 8192 samples. A negative `--expect-hz` is given as `--expect-hz=-199e6`.
+
+`make duc-spectrum` runs the testbench test `duc_spectrum` on the reduced build, which writes the capture of a 10.1 MHz tone on a 60 MHz NCO, and then the script.
+
 ## Self-test
 
 `make model-test` builds `test_model.cpp` with every `crb_model_*.cpp` and runs checks that need no RTL:
@@ -60,6 +66,7 @@ A unit whose model is not yet in the tree is replaced in `ChainModel` by a stand
 | check | compares |
 |---|---|
 | timing | slot grid, on- and off-grid strobes, `strobe_err`, `slot_dl` against the rules of the slot timing |
+| tables | NCO table against its formula, filter symmetry and phase sums |
 | nco | all 2^17 used phases against 32767 exp(jθ) |
 | impulse | one carrier's impulse response against the response built from the coefficient tables, its latency and centre |
 | float twin | fixed model against the twin, worst error within a bound derived from the tables, error power against the predicted rounding noise, mean error |

@@ -1,0 +1,75 @@
+# Top-level testbench
+
+The testbench is a Verilator C++ harness around `crb_dfe_top`. It drives the RTL and the reference model `DfeModel` (dv/model) in lockstep, one call of `DfeModel::step()` per clock, and compares every output of the top in every clock outside the full reset: each carrier `tready`, each DAC `tdata` and `tvalid`, `o_irq`, `o_obs_chain_sel` and `o_obs_tready`. Every APB response and every AXI response is compared with the model as well. A test fails at the first difference and prints the clock, the port, the expected and the seen value.
+
+## Components
+
+| part | behaviour |
+|---|---|
+| carrier source | one per carrier port: tone, random, ramp or zero samples; `tvalid` offered with a set probability and paused for a set number of clocks at a set interval, always held until accepted; `tdata` is random while `tvalid` is low |
+| DAC sink | `tready` always high, low in single random clocks, or low for a set stretch at a set interval |
+| timing generator | `i_symbol_strobe` on a period from a first clock (a period that is a multiple of 3 stays on the slot grid) plus single strobes on or off the grid; `i_tdd_dl_en` high or with a period and duty |
+| APB manager | setup and access phases with the three wait states of the register port, random `i_pprot`, random idle clocks; the access goes to the model in its apply clock and the response is compared in the ready clock |
+| AXI manager | INCR, WRAP and FIXED bursts of 1 to 256 beats with any ID, queued back to back; W beats may lead AW; `valid` and `ready` throttled with set probabilities; one answer per beat from the model, the write response taken as the worst over the beats |
+| watchdog | a cycle limit per test and a timeout on every wait; either fails the test |
+
+A write beat is given to the model in the clock after its W handshake, and read beat k in clock H + 2 + k after an AR handshake in clock H, which is when the interface specification has the request reach its unit. With `rready` throttled the read beat is given to the model at its R handshake instead, so tests that read across a bank flip keep `rready` high.
+
+## Checks in every clock
+
+* The model comparison above, with random initial state (`--x-initial unique`, `+verilator+rand+reset+2`) and assertions on. An RTL assertion fails the test.
+* In every full reset clock after the first: no carrier `tready`, no AXI `ready`, no `o_pready`, no DAC `tvalid` and no `o_obs_tready`. The first reset clock is exempt, because these outputs are registers and the reset is synchronous.
+* `o_dac_tvalid` is high in every clock outside the full reset except the first clock after it, and a DAC beat stays unchanged while `tready` is low.
+* `o_pready` is high only in the fourth access clock, and `o_prdata` is zero outside the ready clock of a read without error.
+* `rid`, `rlast`, `bid`, the order of responses, zero read data on error beats, a write response only after the last W beat, and stable B and R channels while the manager is not ready.
+
+Bank ownership is checked through what the ports show: every access to a LUT or pulse shadow bank is answered as the model's ownership state decides (SLVERR exactly while the bank is pending a swap, locked or draining), read data come from the model's shadow bank, CRB_CH_STATUS is compared on every read, and the DAC data show which bank the datapath uses.
+
+## Tests
+
+| test | what it covers |
+|---|---|
+| reg_reset_values | reset value of every register, pslverr on every unmapped and misaligned address |
+| reg_access | random values and byte strobes on every register, refused out-of-range fields, plan lock and swap refusals, chain reset bits |
+| reg_random | 3000 random reads and writes across mapped and unmapped addresses |
+| reg_irq | underflow and strobe error interrupts, enables, W1C, counter clear |
+| axi_bursts | every shadow word written and read back, INCR of every length 1 to 256, WRAP of 2 to 16 from every start, FIXED, throttled and back to back |
+| axi_errors | DECERR for unmapped, capture, missing chains, branches and stages; SLVERR for size, burst type, WRAP length, misaligned start, partial `wstrb`, pending swap and locked plan; per-beat answers across a branch boundary |
+| datapath_single, datapath_multi, datapath_saturate | one to four carriers per chain at several frequencies and gains, CFR and DPD bypassed, combiner saturation |
+| reset_midtraffic | full reset at a random point of stream, APB and AXI traffic; APB read, AXI read and AXI write in the first clock after the reset |
+| chain_reset | chain reset of each chain in mid-traffic, other chains compared throughout, every DAC port at one beat per clock |
+| chain_reset_phase | two chains with one plan and constant input stay equal to each other across chain resets of one of them |
+| chain_reset_plan | chain reset before, at and after a plan strobe with a swap pending; accesses in the first clock after the chain reset |
+| plan_midsymbol | plans armed at random points of a symbol, taken at the next strobe |
+| plan_lock | plan register and pulse writes every few clocks while the plan is locked |
+| underflow, jitter_no_underflow | pauses longer than the FIFO covers, and jitter and pauses within it |
+| duc_random | random plans, strobes on and off the grid, chain resets next to a plan being taken, pausing sources |
+| strobe_off_grid | strobes one and two clocks off the slot grid |
+| dac_backpressure | DAC `tready` low in single clocks and in stretches; the drop counter equals two samples per low clock |
+| pulse_bank_flip | pulse shadow read back across plan flips |
+| cfr_stage0, cfr_active | CFR with thresholds under the signal peaks, counters and drop log |
+| lut_swap | identity and nonlinear tables with new branch delays swapped under traffic |
+| swap_race, pulse_race | single-beat writes back to back around swap requests, plan arms and drains |
+| pulse_readback_busy | pulse read-back while the generators are busy, with a bound on the burst time |
+| tdd_ramp, out_cond_settings | TDD transitions with every ramp length, delay, gain, IQ and DC settings |
+| smoke, smoke_changes | datapath, and mixed changes over 40,000 clocks, on the shipped build (smoke_changes also on the reduced one) |
+| throughput | one beat of two samples per clock on every chain over 10^6 clocks with LUT swaps, plan changes and TDD transitions every few thousand clocks, bit-exact |
+| duc_spectrum | capture of a single carrier for dv/scripts/duc_spectrum.py (needs `+capture=FILE`) |
+
+## Builds and runs
+
+Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches). The smoke tests and the throughput test run on the shipped build (4, 4, 3, 8, 12).
+
+| target | what it does |
+|---|---|
+| `make tb-build` | builds both configurations under `$(BUILD)/tb` |
+| `make tb-test` | runs dv/tb/tests_reduced.txt on the reduced build, eight at a time |
+| `make tb-smoke` | runs dv/tb/tests_shipped.txt on the shipped build |
+| `make tb-throughput` | runs the throughput test on the shipped build |
+
+A single test runs as `Vtb +test=NAME +seed=N` and prints one line starting with `RESULT`; `+verbose` also lists every APB and AXI transfer. The runner dv/tb/run_tests.sh counts a test without a RESULT line or past its wall-clock limit as failed, reports tests listed as `test|tb:NAME|reason` in dv/tests/known_issues.txt without failing, and ends with `N passed, N failed`.
+
+## Limits
+
+* The reference model's memories start at zero and the RTL's at random, so every test writes each shadow word it reads and both banks before a table or pulse is used.
+* The observation port is held idle, because the adaptation engine is not built.
