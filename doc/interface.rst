@@ -1118,13 +1118,17 @@ and a beat with an error writes nothing.
        stage drains its old bank
      - SLVERR
      - the beat
+   * - any other access that its unit answers with an error
+     - SLVERR
+     - the beat
 
-Read data is zero on every beat with an error. ``i_wlast`` is not used to end a
-burst. The burst ends after ``i_awlen`` + 1 beats.
+Read data is zero on every beat with an error. The burst ends after
+``i_awlen`` + 1 beats. ``i_wlast`` must mark the last beat as AXI4 requires,
+but it is not used to end the burst.
 
 When several cases hit one beat, the first in this order gives its response:
-a burst-level SLVERR (size, burst type, WRAP length, unaligned start, which
-answer on every beat whatever its address), then DECERR, then a partial
+a burst-level SLVERR (size, burst type, WRAP length or unaligned start), which
+answers on every beat whatever its address, then DECERR, then a partial
 ``i_wstrb``, then the refusal of the unit. The unit decides a refusal with its
 own state in the clock in which the request reaches it, as its chapter gives.
 
