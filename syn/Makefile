@@ -20,7 +20,7 @@ $(BUILD)/%/timing.rpt:
 	mkdir -p $(BUILD)/$*
 	cd $(BUILD)/$* && DESIGN_NAME=$* $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/config.mk NUM_CORES=$(NUM_CORES) synth > synth.log
 	cd $(BUILD)/$* && STA_NETLIST=results/asap7/$*/base/1_2_yosys.v STA_TOP=$* \
-	  STA_LIB_DIR=$(FLOW_HOME)/platforms/asap7/lib/NLDM STA_SDC=$(SYN_DIR)/crb_dfe.sdc \
-	  sta -no_init -exit $(SYN_DIR)/sta_synth.tcl > timing.rpt
+	  STA_PLATFORM_DIR=$(FLOW_HOME)/platforms/asap7 STA_SDC=$(SYN_DIR)/crb_dfe.sdc \
+	  openroad -no_init -exit $(SYN_DIR)/sta_synth.tcl > timing.rpt
 	grep -q '^worst slack max' $@
 	grep -q '^worst slack min' $@

@@ -1,7 +1,12 @@
-# setup and hold at both corners on a synthesized netlist, before placement
-set netlist $::env(STA_NETLIST)
+# setup and hold at both corners on a synthesized netlist, after buffering and before placement
 set top $::env(STA_TOP)
-set lib_dir $::env(STA_LIB_DIR)
+set platform $::env(STA_PLATFORM_DIR)
+set lib_dir $platform/lib/NLDM
+
+read_lef $platform/lef/asap7_tech_1x_201209.lef
+read_lef $platform/lef/asap7sc7p5t_28_R_1x_220121a.lef
+read_lef $platform/lef/fakeram7_256x32.lef
+read_lef $platform/lef/fakeregfile_128x64.lef
 
 define_corners WC BC
 foreach corner {WC BC} {
@@ -14,12 +19,17 @@ foreach corner {WC BC} {
   }
 }
 
-read_verilog $netlist
+read_verilog $::env(STA_NETLIST)
 link_design $top
 read_sdc $::env(STA_SDC)
 
-report_checks -path_delay max -corner WC -group_path_count 5 -format full_clock_expanded
-report_checks -path_delay min -corner BC -group_path_count 3
+# high-fanout nets are buffered as the flow does before placement
+set_dont_use {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*}
+set_max_fanout 24 [current_design]
+repair_design
+
+report_checks -path_delay max -group_path_count 5 -format full_clock_expanded
+report_checks -path_delay min -group_path_count 3
 report_worst_slack -max
 report_worst_slack -min
 report_tns -max
