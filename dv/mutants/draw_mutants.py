@@ -1,0 +1,188 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults for mutation testing and append them to the mutant table.
+
+Candidate lines are logic lines of the units' RTL outside assertion blocks that at
+least one operator of the fixed list applies to. Control and datapath lines are drawn
+separately with shuf from a seeded byte stream, so the draw is repeatable. Rows already
+in the table are kept and their lines are not drawn again.
+"""
+
+import argparse
+import hashlib
+import pathlib
+import random
+import re
+import subprocess
+import sys
+
+ROOT = pathlib.Path(__file__).resolve().parents[2]
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+HEADER = "id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest"
+
+# unit: (source globs, suite that must catch its faults)
+UNITS = {
+    "duc": (["rtl/duc/*.sv", "rtl/top/crb_timing.sv"], "tb-test"),
+    "cfr": (["rtl/cfr/*.sv"], "cfr-unit"),
+    "dpd": (["rtl/dpd/*.sv"], "dpd-unit"),
+    "oc": (["rtl/oc/*.sv", "rtl/top/crb_dac_port.sv"], "oc-unit"),
+    "ctrl": (["rtl/ctrl/*.sv"], "tb-test"),
+    "top": (["rtl/top/crb_tx_chain.sv", "rtl/top/crb_dfe_top.sv"], "tb-test"),
+}
+
+# fixed operator list: name, pattern, replacement (first match on the line only)
+OPERATORS = [
+    ("eq-to-ne", r"==", "!="),
+    ("ne-to-eq", r"!=", "=="),
+    ("and-to-or", r"&&", "||"),
+    ("or-to-and", r"\|\|", "&&"),
+    ("add-to-sub", r"(?<=\S) \+ (?=\S)", " - "),
+    ("sub-to-add", r"(?<=\S) - (?=\S)", " + "),
+    ("gt-to-ge", r" > ", " >= "),
+    ("ge-to-gt", r" >= ", " > "),
+    ("lt-to-le", r" < ", " <= "),
+    ("true-to-false", r"1'b1", "1'b0"),
+    ("false-to-true", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?!=)", ""),
+    ("drop-invert", r"~(?=[\w(])", ""),
+    ("arith-to-logic-shift", r">>>", ">>"),
+    ("xor-to-or", r"(?<![\^|])\^(?![\^|=])", "|"),
+    ("invert-if", r"\bif \((.*)\) begin$", r"if (!(\1)) begin"),
+]
+
+CONTROL_WORDS = re.compile(
+    r"valid|ready|state|bank|pending|flush|lock|armed|inflight|count|busy|free|alloc|drain"
+    r"|\bsym|flip|\bdl\b|_dl|enable|\breq|ack|\berr|last|started|slot|ptr|level|full|empty"
+    r"|swap|marker|done|write|read|sel|grant|taken|trip|burst|beat|resp|rst"
+)
+
+SKIP_START = re.compile(
+    r"^\s*(//|logic\b|typedef\b|localparam\b|parameter\b|input\b|output\b|import\b|module\b"
+    r"|endmodule|function\b|endfunction|for \(genvar|assert|cover|assume|else \$|\$error|\$fatal|`)"
+)
+
+
+# elaboration-time conditions and loop bounds give build errors, not faults
+GENERATE_OR_LOOP = re.compile(r"begin\s*:\s*g_|^\s*for \(")
+
+
+def candidate_lines(path):
+    """Yield (line number, text) of mutable logic lines outside assertion blocks."""
+    in_assertions = False
+    depth = 0
+    for number, text in enumerate(path.read_text().splitlines(), start=1):
+        stripped = text.strip()
+        if stripped.startswith("`ifndef SYNTHESIS"):
+            in_assertions = True
+            depth = 1
+            continue
+        if in_assertions:
+            if stripped.startswith("`if"):
+                depth += 1
+            elif stripped.startswith("`endif"):
+                depth -= 1
+                in_assertions = depth > 0
+            continue
+        if not stripped or SKIP_START.match(text) or GENERATE_OR_LOOP.search(text):
+            continue
+        if "//" in stripped:
+            stripped = stripped.split("//", 1)[0].rstrip()
+        yield number, text
+
+
+def applicable(text):
+    code = text.split("//", 1)[0]
+    return [op for op in OPERATORS if re.search(op[1], code)]
+
+
+def classify(unit, text):
+    if unit == "ctrl":
+        return "control"
+    return "control" if CONTROL_WORDS.search(text) else "data"
+
+
+def seeded_bytes(seed, size=1 << 16):
+    out = bytearray()
+    counter = 0
+    while len(out) < size:
+        out += hashlib.sha256(f"{seed}:{counter}".encode()).digest()
+        counter += 1
+    return bytes(out)
+
+
+def shuf(items, count, seed, scratch):
+    """Draw count items with shuf from a seeded random source."""
+    if not items or count <= 0:
+        return []
+    source = scratch / f"random_{seed}.bin"
+    source.write_bytes(seeded_bytes(seed))
+    result = subprocess.run(
+        ["shuf", "-n", str(count), f"--random-source={source}"],
+        input="\n".join(items) + "\n",
+        capture_output=True,
+        text=True,
+        check=True,
+    )
+    return [line for line in result.stdout.splitlines() if line]
+
+
+def read_table():
+    rows = []
+    if TABLE.exists():
+        for line in TABLE.read_text().splitlines()[1:]:
+            if line.strip():
+                rows.append(line.split("\t"))
+    return rows
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--count", type=int, default=30, help="rows to add, half control, half data")
+    parser.add_argument("--seed", default="crabapple-mutants-1")
+    parser.add_argument("--scratch", default=str(ROOT / "build" / "mutants"))
+    args = parser.parse_args()
+
+    scratch = pathlib.Path(args.scratch)
+    scratch.mkdir(parents=True, exist_ok=True)
+
+    existing = read_table()
+    taken = {(row[3], row[4]) for row in existing}
+
+    pools = {"control": [], "data": []}
+    for unit, (globs, _) in UNITS.items():
+        for pattern in globs:
+            for path in sorted(ROOT.glob(pattern)):
+                relative = path.relative_to(ROOT).as_posix()
+                for number, text in candidate_lines(path):
+                    if (relative, str(number)) in taken or not applicable(text):
+                        continue
+                    pools[classify(unit, text)].append(f"{unit}\t{relative}\t{number}")
+
+    half = args.count // 2
+    drawn = shuf(pools["control"], half, args.seed + ":control", scratch)
+    drawn += shuf(pools["data"], args.count - half, args.seed + ":data", scratch)
+
+    picker = random.Random(args.seed)
+    next_id = 1 + max((int(row[0][1:]) for row in existing), default=0)
+    rows = list(existing)
+    for entry in drawn:
+        unit, relative, number = entry.split("\t")
+        text = (ROOT / relative).read_text().splitlines()[int(number) - 1]
+        name, pattern, replacement = picker.choice(applicable(text))
+        code, sep, comment = text.partition("//")
+        mutated = re.sub(pattern, replacement, code, count=1) + sep + comment
+        rows.append([
+            f"M{next_id:02d}", unit, classify(unit, text), relative, number, name,
+            text.strip(), mutated.strip(), UNITS[unit][1],
+        ])
+        next_id += 1
+
+    with TABLE.open("w") as table:
+        table.write(HEADER + "\n")
+        for row in rows:
+            table.write("\t".join(row) + "\n")
+    print(f"{len(drawn)} rows drawn, {len(rows)} in {TABLE.relative_to(ROOT)}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
