@@ -17,6 +17,7 @@ import sys
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 WAIVERS = ROOT / "dv" / "mutants" / "waivers.tsv"
+EQUIVALENT = ROOT / "dv" / "mutants" / "equivalent.tsv"
 COPIED = ["Makefile", "rtl", "dv", "sw"]
 BUILD_TARGET = {
     "tb-test": "tb-build-reduced",
@@ -51,14 +52,33 @@ def apply(row, tree):
 
 
 def run(command, cwd, log, limit):
+    # a mutant is decided by its first failing test, so the runners stop there
+    environment = dict(os.environ, FAIL_FAST="1")
     with open(log, "w") as out:
         try:
-            return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=limit).returncode
+            return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=limit,
+                                  env=environment).returncode
         except subprocess.TimeoutExpired:
             return None
 
 
-def run_mutant(row, work, jobs, limit):
+def prove_equivalent(row, proof, tree, logs, limit):
+    """Prove with eqy that the mutated module equals the original one."""
+    sources = proof["sources"].split()
+    gold = " ".join(str(ROOT / name) for name in sources)
+    gate = " ".join(str(tree / name) for name in sources)
+    top = proof["top"]
+    config = logs / "equivalence.eqy"
+    config.write_text(
+        f"[gold]\nread_slang {gold} --top {top}\nprep -top {top}\n\n"
+        f"[gate]\nread_slang {gate} --top {top}\nprep -top {top}\n\n"
+        "[strategy sat]\nuse sat\ndepth 10\n"
+    )
+    status = run(["eqy", "-f", "-d", str(logs / "equivalence"), str(config)], logs, logs / "equivalence.log", limit)
+    return "equivalent" if status == 0 else "survived"
+
+
+def run_mutant(row, work, jobs, limit, proofs):
     tree = work / row["id"] / "tree"
     if tree.exists():
         shutil.rmtree(tree)
@@ -73,6 +93,8 @@ def run_mutant(row, work, jobs, limit):
     problem = apply(row, tree)
     if problem:
         return row["id"], problem
+    if row["id"] in proofs:
+        return row["id"], prove_equivalent(row, proofs[row["id"]], tree, work / row["id"], limit)
     suite = row["test"]
     make = ["make", "--no-print-directory", f"BUILD={tree / 'build'}", f"TB_JOBS={jobs}"]
     logs = work / row["id"]
@@ -104,12 +126,13 @@ def main():
     if args.only:
         rows = [row for row in rows if row["id"] in args.only]
     waivers = {row["id"]: row["reason"] for row in read_rows(WAIVERS)} if WAIVERS.exists() else {}
-    work = pathlib.Path(args.work)
+    proofs = {row["id"]: row for row in read_rows(EQUIVALENT)} if EQUIVALENT.exists() else {}
+    work = pathlib.Path(args.work).resolve()
     work.mkdir(parents=True, exist_ok=True)
 
     outcome = {}
     with concurrent.futures.ThreadPoolExecutor(args.parallel) as pool:
-        futures = [pool.submit(run_mutant, row, work, args.jobs, args.limit) for row in rows]
+        futures = [pool.submit(run_mutant, row, work, args.jobs, args.limit, proofs) for row in rows]
         for future in concurrent.futures.as_completed(futures):
             mutant, result = future.result()
             outcome[mutant] = result
@@ -120,7 +143,7 @@ def main():
         report.write("id\tunit\tclass\toperator\ttest\tresult\n")
         for row in rows:
             result = outcome[row["id"]]
-            if result == "killed":
+            if result in ("killed", "equivalent"):
                 killed += 1
             elif row["id"] in waivers:
                 result += f" (waived: {waivers[row['id']]})"

@@ -963,6 +963,32 @@ bool test_saturation(Context &ctx, std::string &detail) {
   return finish(bench, detail, saturated > 0);
 }
 
+// steps that drive the interpolated midpoints past full scale, both signs, so the
+// saturated midpoint is larger than the samples beside it and becomes the peak
+bool test_interp_saturation(Context &ctx, std::string &detail) {
+  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Plan plan;
+  plan.thresh = 6000;
+  plan.cfg.window = 4;
+  load_banks(bench, plan, ctx.pulse, ctx.pulse);
+
+  Stimulus s(2000);
+  for (long long n = 64, k = 0; n < 3800; n += 90, ++k) {
+    const double sign = (k & 1) ? 1.0 : -1.0;
+    const int offset = int(k % 4);
+    for (int d = -3; d <= 4; ++d) {
+      const double level = (d == 0 || d == 1) ? sign * 30000.0 : -sign * 26000.0;
+      const double scale = (d < -1 || d > 2) ? 0.5 : 1.0;
+      s.add(n + offset + d, level * scale, (k & 2) ? level * scale : 0.0);
+    }
+  }
+  const long long first = play(bench, s, plan);
+  long long peaks = 0;
+  for (long long c = first; c < bench.now(); ++c) peaks += bench.records()[c].peak_det;
+  detail = std::to_string(peaks) + " peaks,";
+  return finish(bench, detail, peaks > 0);
+}
+
 // a stretch of the two-carrier OFDM stimulus at the operating point threshold
 bool test_ofdm(Context &ctx, std::string &detail) {
   std::vector<int16_t> raw(4 * 40000);
@@ -1105,6 +1131,7 @@ int main(int argc, char **argv) {
       {"flush_in_flight_plan", test_flush_inflight},
       {"reset_mid_traffic", test_reset_mid_traffic},
       {"saturation", test_saturation},
+      {"interp_saturation", test_interp_saturation},
       {"ofdm_stretch", test_ofdm},
       {"random_seed_1", [](Context &c, std::string &d) { return random_traffic(c, d, 1, false); }},
       {"random_seed_2", [](Context &c, std::string &d) { return random_traffic(c, d, 2, false); }},
