@@ -41,7 +41,7 @@ include dv/scripts/duc.mk
 include dv/unit/oc/oc.mk
 
 # every suite writes one "N passed, N failed" line into its results file
-TEST_SUITES := duc-tables-check model-test cfr-unit dpd-unit oc-unit tb-test duc-spectrum tb-smoke
+TEST_SUITES := duc-tables-check model-test cfr-unit cfr-target dpd-unit oc-unit tb-test duc-spectrum tb-smoke tb-throughput
 
 test:
 	rm -rf $(RESULTS)

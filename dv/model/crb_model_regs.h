@@ -114,10 +114,10 @@ public:
   PlanState plan_state(int chain) const { return chains_[chain].plan; }
   const Sizes &sizes() const { return sizes_; }
 
-  // every mapped register with its reset value and writable bits
+  // every mapped register with its current value and writable bits
   struct RegInfo {
     uint16_t addr;
-    uint32_t reset;
+    uint32_t value;
     uint32_t write_mask;
     std::string name;
   };

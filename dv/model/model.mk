@@ -29,5 +29,6 @@ duc-spectrum: tb-build-reduced
 	  +verilator+rand+reset+2 > $(MODEL_BUILD)/duc_spectrum_tb.log 2>&1 || status=1; \
 	grep -m1 '^RESULT' $(MODEL_BUILD)/duc_spectrum_tb.log || { echo "duc_spectrum: no RESULT line"; status=1; }; \
 	$(PYTHON) dv/scripts/duc_spectrum.py $(DUC_CAPTURE) --expect-hz 70.1e6 || status=1; \
-	if [ -n "$(RESULT_FILE)" ]; then echo "$$(( 1 - status )) passed, $$status failed" > $(RESULT_FILE); fi; \
+	result_file='$(RESULT_FILE)'; \
+	if [ -n "$$result_file" ]; then echo "$$(( 1 - status )) passed, $$status failed" > "$$result_file"; fi; \
 	exit $$status

@@ -29,7 +29,18 @@ def main():
     parser.add_argument("--twin", required=True, help="floating-point cfr runner")
     parser.add_argument("--work", required=True)
     parser.add_argument("--known-issues", default="")
+    parser.add_argument("--result-file", default="")
     args = parser.parse_args()
+    status = run(args)
+    if args.result_file:
+        # a listed miss counts as neither passed nor failed
+        line = {"pass": "1 passed, 0 failed", "known": "0 passed, 0 failed"}.get(status, "0 passed, 1 failed")
+        with open(args.result_file, "w") as handle:
+            handle.write(line + "\n")
+    return 0 if status in ("pass", "known") else 1
+
+
+def run(args):
 
     with open(args.point) as handle:
         point = json.load(handle)
@@ -55,7 +66,7 @@ def main():
         rtl_stats = json.loads(rtl.stdout.strip().splitlines()[-1])
     except (IndexError, json.JSONDecodeError):
         print(f"cfr-target: FAIL, the rtl run printed no statistics (exit {rtl.returncode})")
-        return 1
+        return "fail"
 
     figures = {"input": ofdm_metrics.measure(ofdm_metrics.load_signal(stimulus_path), ideal),
                "rtl": ofdm_metrics.measure(ofdm_metrics.load_signal(rtl_out), ideal)}
@@ -91,13 +102,13 @@ def main():
           f"per carrier (target <= {point['evm_target_pct']}%)")
     if not run_ok:
         print("cfr-target: FAIL, the rtl run differs from the bit-exact model or ended in error")
-        return 1
+        return "fail"
     if verdict == "MISS":
         if args.known_issues and known_target(args.known_issues):
             print(f"cfr-target: the miss is listed as a known issue ({TARGET_NAME})")
-            return 0
-        return 1
-    return 0
+            return "known"
+        return "fail"
+    return "pass"
 
 
 if __name__ == "__main__":

@@ -1,6 +1,4 @@
-# Known-issue lookup shared by the test runners. Source it, then call
-# known_issue SUITE TEST: prints the reason and succeeds when dv/tests/known_issues.txt
-# lists "test|SUITE:TEST|reason".
+# prints the reason and succeeds when dv/tests/known_issues.txt lists "test|SUITE:TEST|reason"
 KNOWN_ISSUES_FILE=${KNOWN_ISSUES_FILE:-$(dirname "${BASH_SOURCE[0]}")/../tests/known_issues.txt}
 
 known_issue() {

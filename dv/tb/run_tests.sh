@@ -1,6 +1,4 @@
 #!/usr/bin/env bash
-# usage: run_tests.sh BINARY TEST_LIST LOG_DIR [JOBS]
-# Each list line is "name seed [timeout seconds]". A test without a RESULT line failed.
 set -u
 binary=$1
 list=$2
@@ -11,26 +9,38 @@ here=$(dirname "${BASH_SOURCE[0]}")
 source "$here/known_issues.sh"
 
 mkdir -p "$logs"
-rm -f "$logs"/*.log
+rm -f "$logs"/*.log "$logs/.failed"
 
+# with FAIL_FAST set, no test starts after a failure outside the known issues
 run_one() {
   local binary=$1 logs=$2 name=$3 seed=$4 limit=${5:-900}
   local log="$logs/$name.$seed.log"
+  [ -n "${FAIL_FAST:-}" ] && [ -e "$logs/.failed" ] && return 0
   local start=$SECONDS
   timeout "$limit" "$binary" +test="$name" +seed="$seed" +verilator+rand+reset+2 > "$log" 2>&1
   local status=$?
   [ $status -eq 124 ] && echo "RESULT $name seed=$seed FAIL wall-clock time-out after ${limit}s" >> "$log"
   echo "TIME $name seed=$seed $((SECONDS - start))s" >> "$log"
+  if ! grep -q "^RESULT $name seed=$seed PASS" "$log" && ! known_issue "$suite" "$name" > /dev/null; then
+    touch "$logs/.failed"
+  fi
 }
-export -f run_one
+export -f run_one known_issue
+export suite KNOWN_ISSUES_FILE
 
 grep -v '^[[:space:]]*\(#\|$\)' "$list" |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "${4:-}"' "$binary" "$logs"
 
 passed=0
 failed=0
+skipped=0
 while read -r name seed _; do
   log="$logs/$name.$seed.log"
+  if [ -n "${FAIL_FAST:-}" ] && [ ! -e "$log" ]; then
+    skipped=$((skipped + 1))
+    echo "SKIP   $name seed=$seed (not started after a failure)"
+    continue
+  fi
   line=$(grep -m1 "^RESULT $name seed=$seed " "$log" 2>/dev/null)
   time=$(grep -m1 "^TIME " "$log" 2>/dev/null | awk '{print $4}')
   if [ -z "$line" ]; then
@@ -52,6 +62,7 @@ while read -r name seed _; do
 done < <(grep -v '^[[:space:]]*\(#\|$\)' "$list")
 
 summary="$passed passed, $failed failed"
+[ "$skipped" -gt 0 ] && echo "$skipped not started"
 echo "$summary"
 [ -n "${RESULT_FILE:-}" ] && echo "$summary" > "$RESULT_FILE"
 [ "$failed" -eq 0 ]

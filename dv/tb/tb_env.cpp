@@ -532,9 +532,15 @@ void Env::axi_drive() {
     top_->i_rready = rng_.next() & 1u;
     return;
   }
-  if (!awvalid_ && !aw_queue_.empty() && rng_.chance(axi_valid_prob)) awvalid_ = true;
+  if (!awvalid_ && !aw_queue_.empty() && rng_.chance(axi_valid_prob)) {
+    awvalid_ = true;
+    aw_since_ = cycle_;
+  }
   if (!wvalid_ && !w_queue_.empty() && rng_.chance(axi_valid_prob)) wvalid_ = true;
-  if (!arvalid_ && !ar_queue_.empty() && rng_.chance(axi_valid_prob)) arvalid_ = true;
+  if (!arvalid_ && !ar_queue_.empty() && rng_.chance(axi_valid_prob)) {
+    arvalid_ = true;
+    ar_since_ = cycle_;
+  }
   bready_ = rng_.chance(axi_ready_prob);
   rready_ = rng_.chance(axi_ready_prob);
 
@@ -658,6 +664,12 @@ void Env::axi_sample_after() {
   prev_rvalid_stall_ = top_->o_rvalid && !rready_;
   prev_bword_ = bword;
   prev_rword_ = rword;
+
+  // bursts are served in the order their valid rose, a write first when both rose together
+  if (awvalid_ && top_->o_awready && arvalid_ && ar_since_ < aw_since_)
+    fail("AXI write burst accepted before an earlier read burst");
+  if (arvalid_ && top_->o_arready && awvalid_ && aw_since_ <= ar_since_)
+    fail("AXI read burst accepted before an earlier or simultaneous write burst");
 
   if (awvalid_ && top_->o_awready) {
     auto b = aw_queue_.front();

@@ -255,6 +255,7 @@ private:
   std::deque<std::shared_ptr<AxiBurst>> ar_queue_;
   std::deque<std::shared_ptr<AxiBurst>> r_queue_;
   bool awvalid_ = false, wvalid_ = false, arvalid_ = false;
+  uint64_t aw_since_ = 0, ar_since_ = 0;
   bool bready_ = true, rready_ = true;
   bool w_fire_ = false, r_fire_ = false;
   std::vector<std::pair<std::shared_ptr<AxiBurst>, int>> deferred_writes_;

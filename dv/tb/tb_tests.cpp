@@ -100,6 +100,12 @@ std::vector<uint16_t> unmapped_addresses(Env &env) {
   return list;
 }
 
+void prime_banks(Env &env, const std::vector<std::pair<double, uint16_t>> &plan);
+void cfr_on(Env &env, uint16_t threshold);
+void read_cfr_counters(Env &env);
+void datapath(Env &env, const std::vector<std::vector<std::pair<double, uint16_t>>> &plans, uint64_t clocks,
+              double amplitude);
+
 // registers
 
 TestRegistrar reg_reset_values("reg_reset_values", 200000, [](Env &env) {
@@ -242,6 +248,38 @@ TestRegistrar reg_irq("reg_irq", 200000, [](Env &env) {
   env.apb_write_ok(CRB_IRQ_ENABLE, 0);
   env.run(10);
   env.check(!env.top().o_irq, "interrupt stays high with every enable clear");
+});
+
+// clears and W1C writes landing on every phase of a steady event stream: an underflow every slot,
+// peaks and drops in every stage
+TestRegistrar clear_race("clear_race", 600000, [](Env &env) {
+  const std::vector<std::pair<double, uint16_t>> plan = {{-30.0, 0x3800}, {25.0, 0x3800}};
+  datapath(env, {plan}, 100, 0.7);
+  prime_banks(env, plan);
+  cfr_on(env, 0x1800);
+  for (int c = 0; c < CHAINS; c++) arm_plan(env, c, plan);
+  for (int c = 0; c < CHAINS; c++) wait_plan_idle(env, c, 4 * SYMBOL_CLOCKS);
+  env.source[0][CARRIERS - 1].valid_prob = 0.0;
+  env.apb_write_ok(chain_reg(0, CRB_CH_IRQ_ENABLE), 0xfffu);
+  env.apb_write_ok(CRB_IRQ_ENABLE, 1);
+  for (int n = 0; n < 120; n++) {
+    env.run(uint64_t(env.rng().range(0, 5)));
+    switch (n % 4) {
+      case 0: env.apb_write_ok(chain_reg(0, CRB_CH_CNT_UNDERFLOW(CARRIERS - 1)), 0); break;
+      case 1: env.apb_write_ok(chain_reg(0, CRB_CH_IRQ_STATUS), uint32_t(env.rng().next())); break;
+      case 2: env.apb_write_ok(chain_reg(0, CRB_CH_DROPLOG_STATUS), 0); break;
+      default: env.apb_write_ok(chain_reg(0, CRB_CH_CNT_PEAK_DET(env.rng().range(0, STAGES - 1))), 0); break;
+    }
+    env.apb_read(chain_reg(0, CRB_CH_CNT_UNDERFLOW(CARRIERS - 1)));
+    env.apb_read(chain_reg(0, CRB_CH_IRQ_STATUS));
+    env.apb_read(chain_reg(0, CRB_CH_DROPLOG_STATUS));
+    env.apb_read(chain_reg(0, CRB_CH_DROPLOG_INDEX(0)));
+    env.apb_read(chain_reg(0, CRB_CH_CNT_PEAK_DET(n % STAGES)));
+  }
+  read_cfr_counters(env);
+  uint32_t drops = 0;
+  env.model().regs().peek(chain_reg(0, CRB_CH_CNT_PEAK_DROP(0)), &drops);
+  env.check(drops > 0, "no peak was dropped, the drop log saw no traffic");
 });
 
 // memory port
@@ -458,7 +496,6 @@ TestRegistrar smoke("smoke", 100000, [](Env &env) {
 
 // reset under traffic
 
-void prime_banks(Env &env, const std::vector<std::pair<double, uint16_t>> &plan);
 
 TestRegistrar reset_midtraffic("reset_midtraffic", 400000, [](Env &env) {
   datapath(env, {{{15.0, 0x4000}, {-45.0, 0x3000}}}, 2000, 0.6);
@@ -680,7 +717,7 @@ TestRegistrar dac_backpressure("dac_backpressure", 300000, [](Env &env) {
   require_signal(env, 5000);
 });
 
-// later units: CFR, DPD and the TDD gate through the top
+// CFR, DPD and the TDD gate
 
 std::vector<uint32_t> pulse_shape(double scale) {
   std::vector<uint32_t> taps(128);
@@ -885,14 +922,30 @@ TestRegistrar lut_swap("lut_swap", 1000000, [](Env &env) {
   require_signal(env, 15000);
 });
 
+// besides the model comparison, the gate must give an exactly zero output for most of every uplink
+// period, because the down ramp of 2^k samples starts at the dl fall
 TestRegistrar tdd_ramp("tdd_ramp", 1000000, [](Env &env) {
   datapath(env, {{{-20.0, 0x4000}, {35.0, 0x3000}}}, 100, 0.7);
   env.timing.dl_always = false;
   env.timing.dl_period = 4200;
   env.timing.dl_high = 3000;
+  const uint64_t uplink = env.timing.dl_period - env.timing.dl_high;
   for (uint32_t ramp : {0u, 3u, 6u, 10u, 1u}) {
     for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_OC_RAMP), ramp);
-    env.run(9000);
+    env.run(4200);
+    uint64_t run[TB_CHAINS] = {}, longest[TB_CHAINS] = {};
+    for (int n = 0; n < 8400; n++) {
+      env.tick();
+      for (int c = 0; c < CHAINS; c++) {
+        run[c] = env.top().o_dac_tdata[c] == 0 ? run[c] + 1 : 0;
+        longest[c] = std::max(longest[c], run[c]);
+      }
+    }
+    const uint64_t ramp_clocks = (1u << ramp) / 2;
+    for (int c = 0; c < CHAINS; c++)
+      env.check(longest[c] + ramp_clocks + 1 >= uplink && longest[c] <= uplink,
+                format("chain %d: longest zero stretch %llu clocks with ramp code %u and %llu uplink clocks", c,
+                       (unsigned long long)longest[c], ramp, (unsigned long long)uplink));
   }
   for (int c = 0; c < CHAINS; c++) env.apb_read(chain_reg(c, CRB_CH_CNT_OUT_SAT));
   require_signal(env, 20000);
@@ -1179,6 +1232,61 @@ TestRegistrar pulse_race("pulse_race", 1000000, [](Env &env) {
   require_signal(env, 10000);
 });
 
+// one memory write started from 8 clocks before to 23 clocks after the register write that requests a
+// swap or arms a plan, so that the write reaches its unit in every clock around the request; the written
+// word is read back
+TestRegistrar edge_sweep("edge_sweep", 2000000, [](Env &env) {
+  const std::vector<std::pair<double, uint16_t>> plan = {{-30.0, 0x3000}, {25.0, 0x3000}};
+  datapath(env, {plan}, 100, 0.7);
+  prime_banks(env, plan);
+  for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
+
+  int accepted[2] = {}, refused[2] = {};
+  for (int pulse = 0; pulse < 2; pulse++) {
+    for (int offset = -8; offset < 24; offset++) {
+      const int c = (offset + 8) % CHAINS;
+      wait_plan_idle(env, c, 4 * SYMBOL_CLOCKS);
+      write_pulses(env, c, 0.4);
+      auto request = std::make_shared<ApbOp>();
+      request->write = true;
+      request->addr = chain_reg(c, pulse ? CRB_CH_PLAN_ARM : CRB_CH_SWAP);
+      request->wdata = 1;
+      const int word = offset + 8;
+      const uint32_t addr = pulse ? pulse_addr(c, word % STAGES, word) : lut_addr(c, word % BRANCHES, word);
+      std::shared_ptr<AxiBurst> w;
+      if (offset < 0) {
+        w = single_write(env, addr);
+        env.run(uint64_t(-offset));
+        env.apb_queue(request);
+      } else {
+        env.apb_queue(request);
+        env.run(uint64_t(offset));
+        w = single_write(env, addr);
+      }
+      env.wait_until([&] { return request->done && w->done; }, 2000, "the request and the write");
+      (w->bresp == crb::AXI_OKAY ? accepted : refused)[pulse]++;
+      if (pulse) {
+        wait_plan_idle(env, c, 4 * SYMBOL_CLOCKS);
+      } else {
+        env.wait_until(
+            [&] {
+              uint32_t status = 0;
+              env.model().regs().peek(chain_reg(c, CRB_CH_STATUS), &status);
+              return (status & CRB_CH_STATUS_SWAP_PENDING) == 0 && !env.model().regs().control(c).swap_req;
+            },
+            4 * SYMBOL_CLOCKS, "the swap");
+      }
+      env.axi_read(addr, 1);
+      env.apb_read(chain_reg(c, CRB_CH_STATUS));
+    }
+  }
+  for (int pulse = 0; pulse < 2; pulse++)
+    env.check(accepted[pulse] > 0 && refused[pulse] > 0,
+              format("%s writes: %d accepted and %d refused, the sweep missed the edge", pulse ? "pulse" : "LUT",
+                     accepted[pulse], refused[pulse]));
+  require_signal(env, 20000);
+});
+
 // chain reset while a plan is in flight or armed and while a swap is pending
 TestRegistrar chain_reset_plan("chain_reset_plan", 1500000, [](Env &env) {
   const std::vector<std::pair<double, uint16_t>> plan = {{-30.0, 0x3000}, {25.0, 0x3000}};
@@ -1242,6 +1350,76 @@ TestRegistrar pulse_readback_busy("pulse_readback_busy", 1000000, [](Env &env) {
   env.check(worst < 128 + 64, format("a 128-beat pulse read took %llu clocks", (unsigned long long)worst));
   read_cfr_counters(env);
   require_signal(env, 5000);
+});
+
+// everything at once: random register traffic, memory bursts, plans, swaps, chain resets, strobes off
+// the grid, pausing sources and stalling sinks, all compared with the model
+TestRegistrar soak_random("soak_random", 600000, [](Env &env) {
+  const std::vector<std::pair<double, uint16_t>> plan = {{-30.0, 0x3000}, {25.0, 0x3000}};
+  datapath(env, {plan}, 100, 0.6);
+  prime_banks(env, plan);
+  env.apb_gap_max = 4;
+  env.axi_valid_prob = 0.8;
+
+  const std::vector<uint32_t> config = {CRB_CH_CTRL,     CRB_CH_IRQ_ENABLE, CRB_CH_CAR_CTRL(0), CRB_CH_CAR_FREQ(0),
+                                        CRB_CH_CAR_PHASE(0), CRB_CH_CFR_THRESH(0), CRB_CH_CFR_CTRL(0),
+                                        CRB_CH_CFR_THRESH(STAGES - 1), CRB_CH_CFR_CTRL(STAGES - 1),
+                                        CRB_CH_DPD_TAP(0), CRB_CH_OC_DELAY, CRB_CH_OC_GAIN, CRB_CH_OC_IQ_I,
+                                        CRB_CH_OC_IQ_Q, CRB_CH_OC_DC, CRB_CH_OC_RAMP};
+  const auto regs = env.model().regs().register_list();
+  const uint64_t end = env.cycle() + 150000;
+  while (env.cycle() < end) {
+    const int c = env.rng().range(0, CHAINS - 1);
+    const int action = env.rng().range(0, 99);
+    if (action < 30) {
+      auto op = std::make_shared<ApbOp>();
+      op->write = true;
+      op->addr = chain_reg(c, config[size_t(env.rng().range(0, int(config.size()) - 1))]);
+      op->wdata = uint32_t(env.rng().next());
+      if (op->addr == chain_reg(c, CRB_CH_OC_GAIN)) op->wdata = uint32_t(env.rng().range(0x1000, 0x7000));
+      op->strb = uint8_t(env.rng().chance(0.8) ? 0xf : env.rng().range(1, 15));
+      env.apb_queue(op);
+    } else if (action < 45) {
+      auto op = std::make_shared<ApbOp>();
+      op->addr = regs[size_t(env.rng().range(0, int(regs.size()) - 1))].addr;
+      env.apb_queue(op);
+    } else if (action < 65) {
+      auto b = std::make_shared<AxiBurst>();
+      b->write = env.rng().chance(0.5);
+      b->id = uint8_t(env.rng().range(0, 15));
+      b->burst = env.rng().range(0, 2);
+      b->beats = b->burst == 2 ? 1 << env.rng().range(1, 4) : env.rng().range(1, 64);
+      const bool lut = env.rng().chance(0.5);
+      b->addr = lut ? lut_addr(c, env.rng().range(0, BRANCHES - 1), env.rng().range(0, 255 - b->beats))
+                    : pulse_addr(c, env.rng().range(0, STAGES - 1), env.rng().range(0, 127 - b->beats));
+      if (b->burst == 2) b->addr &= ~uint32_t(4 * b->beats - 1);
+      if (b->write) b->data = random_words(env, b->beats);
+      env.axi_queue(b);
+    } else if (action < 72) {
+      auto op = std::make_shared<ApbOp>();
+      op->write = true;
+      op->addr = chain_reg(c, env.rng().chance(0.5) ? CRB_CH_PLAN_ARM : CRB_CH_SWAP);
+      op->wdata = 1;
+      env.apb_queue(op);
+    } else if (action < 75) {
+      env.wait_until([&] { return env.apb_idle(); }, 20000, "APB queue");
+      env.apb_write_ok(CRB_CTRL, CRB_CTRL_CHAIN_RESET(c));
+      env.run(uint64_t(env.rng().range(1, 200)));
+      env.apb_write_ok(CRB_CTRL, 0);
+    } else if (action < 77) {
+      env.timing.extra.insert(off_grid(env, uint64_t(env.rng().range(5, 500)), env.rng().range(1, 2)));
+    } else if (action < 82) {
+      const int k = env.rng().range(0, CARRIERS - 1);
+      env.source[c][k].valid_prob = env.rng().chance(0.5) ? 1.0 : 0.2 + 0.2 * env.rng().range(0, 3);
+      env.sink[c].mode = env.rng().chance(0.7) ? DacSink::Ready::ALWAYS : DacSink::Ready::DROPS;
+      env.sink[c].drop_prob = 0.02;
+    }
+    env.run(uint64_t(env.rng().range(0, 150)));
+    if (env.rng().chance(0.05))
+      env.wait_until([&] { return env.apb_idle() && env.axi_idle(); }, 50000, "the managers to drain");
+  }
+  env.wait_until([&] { return env.apb_idle() && env.axi_idle(); }, 50000, "the managers to drain");
+  require_signal(env, 50000);
 });
 
 // upconverter spectrum capture for the spectral check script

@@ -62,7 +62,8 @@ $(CFR_BUILD)/crb_float_cfr_run: dv/model/crb_float_cfr.cpp dv/model/crb_float_cf
 
 cfr-target: $(CFR_BUILD)/target/Vcrb_cfr_target_top $(CFR_BUILD)/crb_float_cfr_run
 	$(PYTHON) dv/scripts/cfr_target.py --point $(CFR_POINT) --rtl $(CFR_BUILD)/target/Vcrb_cfr_target_top \
-	  --twin $(CFR_BUILD)/crb_float_cfr_run --work $(CFR_BUILD)/target/run --known-issues $(CFR_KNOWN)
+	  --twin $(CFR_BUILD)/crb_float_cfr_run --work $(CFR_BUILD)/target/run --known-issues $(CFR_KNOWN) \
+	  $(if $(RESULT_FILE),--result-file $(RESULT_FILE))
 
 # the sweep that chose the operating point, outside CI
 cfr-sweep: $(CFR_BUILD)/crb_float_cfr_run

@@ -21,6 +21,7 @@ A write beat is given to the model in the clock after its W handshake, and read 
 * In every full reset clock after the first: no carrier `tready`, no AXI `ready`, no `o_pready`, no DAC `tvalid` and no `o_obs_tready`. The first reset clock is exempt, because these outputs are registers and the reset is synchronous.
 * `o_dac_tvalid` is high in every clock outside the full reset except the first clock after it, and a DAC beat stays unchanged while `tready` is low.
 * `o_pready` is high only in the fourth access clock, and `o_prdata` is zero outside the ready clock of a read without error.
+* Bursts are accepted in the order in which their `valid` rose, a write first when both rose in the same clock.
 * `rid`, `rlast`, `bid`, the order of responses, zero read data on error beats, a write response only after the last W beat, and stable B and R channels while the manager is not ready.
 
 Bank ownership is checked through what the ports show: every access to a LUT or pulse shadow bank is answered as the model's ownership state decides (SLVERR exactly while the bank is pending a swap, locked or draining), read data come from the model's shadow bank, CRB_CH_STATUS is compared on every read, and the DAC data show which bank the datapath uses.
@@ -33,6 +34,7 @@ Bank ownership is checked through what the ports show: every access to a LUT or 
 | reg_access | random values and byte strobes on every register, refused out-of-range fields, plan lock and swap refusals, chain reset bits |
 | reg_random | 3000 random reads and writes across mapped and unmapped addresses |
 | reg_irq | underflow and strobe error interrupts, enables, W1C, counter clear |
+| clear_race | counter clears, W1C and drop log clears landing on every phase of a steady stream of events |
 | axi_bursts | every shadow word written and read back, INCR of every length 1 to 256, WRAP of 2 to 16 from every start, FIXED, throttled and back to back |
 | axi_errors | DECERR for unmapped, capture, missing chains, branches and stages; SLVERR for size, burst type, WRAP length, misaligned start, partial `wstrb`, pending swap and locked plan; per-beat answers across a branch boundary |
 | datapath_single, datapath_multi, datapath_saturate | one to four carriers per chain at several frequencies and gains, CFR and DPD bypassed, combiner saturation |
@@ -49,9 +51,11 @@ Bank ownership is checked through what the ports show: every access to a LUT or 
 | pulse_bank_flip | pulse shadow read back across plan flips |
 | cfr_stage0, cfr_active | CFR with thresholds under the signal peaks, counters and drop log |
 | lut_swap | identity and nonlinear tables with new branch delays swapped under traffic |
+| edge_sweep | one LUT or pulse write started from 8 clocks before to 23 clocks after a swap request or a plan arm, so that it meets the request in every clock; both the accepted and the refused side are reached |
 | swap_race, pulse_race | single-beat writes back to back around swap requests, plan arms and drains |
 | pulse_readback_busy | pulse read-back while the generators are busy, with a bound on the burst time |
 | tdd_ramp, out_cond_settings | TDD transitions with every ramp length, delay, gain, IQ and DC settings |
+| soak_random | random register writes and reads, memory bursts, plans, swaps, chain resets, off-grid strobes, pausing sources and stalling sinks, all at once |
 | smoke, smoke_changes | datapath, and mixed changes over 40,000 clocks, on the shipped build (smoke_changes also on the reduced one) |
 | throughput | one beat of two samples per clock on every chain over 10^6 clocks with LUT swaps, plan changes and TDD transitions every few thousand clocks, bit-exact |
 | duc_spectrum | capture of a single carrier for dv/scripts/duc_spectrum.py (needs `+capture=FILE`) |
