@@ -1,7 +1,7 @@
 Design review
 =============
 
-The architecture was reviewed before design work began, by reviewers who read only the requirements and the plan. They worked concrete cases through the plan and recomputed its budgets, and every fault they could show is listed below with the fix that the plan took. A second reading of the plan against the requirements added cases S1 to S5. A covering test marked pending does not exist yet, and the fault it guards against is open until it does.
+The architecture was reviewed before design work began, by reviewers who read only the requirements and the plan. They worked concrete cases through the plan and recomputed its budgets, and every fault they could show is listed below with the fix that the plan took. A second reading of the plan against the requirements added cases S1 to S5. A covering test marked pending belongs to a unit that is not built yet.
 
 Faults and fixes
 ----------------
@@ -19,17 +19,17 @@ Faults and fixes
      - A peak cannot be confirmed as the largest of its grouping window until up to 16 samples later, and allocation, pulse read, multiply and subtraction add about 18 clocks. With a 48-clock stage delay, tap 0 of the pulse met its sample 10 or more clocks late, and the wait depended on where the peak sat in the window.
      - high
      - Grouping window of 2 to 16 samples. Every peak leaves the detector at the worst-case latency of the window, and its generator is allocated at the fixed clock where playback must start. The stage delay is about 75 clocks, held in a 128 x 64 memory.
-     - pending
+     - CFR stage testbench, isolated_peaks: every tap of isolated peaks at every window position and sample phase lands on its sample
    * - R2
      - The crest-factor target sits at the limit of peak cancellation. An ideal three-stage float model gives about 2.5 % EVM at a 7.5 dB threshold and reaches 2.0 % only near 7.8 dB.
      - high
      - The floating-point CFR is built first and a sweep of thresholds, grouping window and pulse chooses the operating point. The target is kept as specified and PAPR and EVM are reported together.
-     - pending
+     - ``make cfr-target``: target missed and listed with its best figures (verification chapter, Results)
    * - R3
      - The generator pulse memories are read every clock during a peak cluster, so an AXI read of the pulse region either corrupts a live pulse or waits without bound and stalls every AXI transfer.
      - medium
      - A one-port software copy per stage holds both banks and serves every AXI read. Generator copies are written only, through their write ports.
-     - pending
+     - CFR stage testbench, shadow_read_in_cluster; top level, pulse_readback_busy
    * - R4
      - The LUT synthesizer writes every branch memory each clock for 256 clocks. An AXI read of the same shadow bank in that window takes the port, so one of the two is lost and a wrong bin can go on air.
      - medium
@@ -44,12 +44,12 @@ Faults and fixes
      - The plan lock ended at the strobe, but the mixer reads its frequency about 40 clocks later and stage 3 its threshold and pulse bank about 250 clocks later. Writes for the next plan made just after the strobe leaked into the current plan.
      - high
      - The plan stays locked from the arm until its marker has passed the last unit that reads it. Writes and a new arm are refused during the lock, and a status bit shows it.
-     - pending
+     - top level, plan_lock and pulse_race; CFR stage testbench, plan_change_mid_symbol
    * - R7
      - A chain reset flushed the ``sym`` markers in flight, so later units never switched and the plan stayed split. A LUT swap requested for a chain held in reset never completed and stalled the round robin.
      - high
      - A chain reset completes every plan flip whose strobe has passed. Armed plans and pending swaps wait for the first strobe after the reset. The sequencer skips a chain in reset and withdraws its swap.
-     - pending
+     - top level, chain_reset_plan; CFR stage testbench, flush_in_flight_plan; DPD testbench, flush_edges
    * - R8
      - An all-zero or uplink-only capture reached the solver without a flag. Damping turned a zero matrix into a scaled identity with equal pivots, the solver returned zero coefficients, and the all-zero LUT was swapped in and silenced the chain for good.
      - high
@@ -59,12 +59,12 @@ Faults and fixes
      - With a 1,024-sample ramp the gate would have to start its down ramp 512 clocks before the ``dl`` fall, which it cannot see, so it could not both ramp and be zero while ``dl`` is low.
      - medium
      - The down ramp starts at the ``dl`` fall or at a protection trip and the output is exactly zero from 2^k samples later. A timing block that needs zero at the boundary moves its ``dl`` fall earlier by the ramp length.
-     - pending
+     - conditioner testbench, ramps and ramp_turns; top level, tdd_ramp
    * - R10
      - The full design holds about 3,000 multipliers. Per-landing simulation, mutants and a flattened synthesis of the shipped size do not fit the machine or the CI time.
      - medium
      - Unit and most top-level tests run at reduced parameters. Lint, elaboration, the target measurements and one top-level smoke test use the shipped build. Synthesis keeps the hierarchy.
-     - pending
+     - ``make test`` on the reduced builds with one shipped smoke test; ``make synth`` keeps the hierarchy and times unit by unit
    * - S1
      - At light traffic the captured peak amplitude is 0.25 while the mean power still passes its threshold. The fit sees only amplitudes up to 0.25, but the synthesizer evaluates the polynomial up to 1.0, so an error of 0.001 in a seventh-power term becomes a gain error of 0.46 at 0.6. This stays inside Q2.14, no saturation is counted and the table is swapped in.
      - high
@@ -79,14 +79,14 @@ Faults and fixes
      - Beamformed chains share one NCO frequency. A chain reset cleared that chain's phase accumulators while the others kept advancing, which left it at an arbitrary phase offset that software cannot see or correct.
      - high
      - The NCO phase accumulators are not cleared by a chain reset. They keep advancing with those of the other chains, and only the full reset clears them.
-     - pending
+     - top level, chain_reset_phase
    * - S4
      - A LUT is valid only for the branch delays it was computed for, but a swap flipped only the table. Samples between a delay write and the swap used a table with the wrong delays for up to a symbol.
      - high
      - The branch delays are held in shadow and active sets and change together with the LUT bank at the swap marker. The adaptation engine will copy its basis table at capture start and use that copy for the whole iteration.
-     - pending
+     - DPD testbench, tap_while_pending and swap_edges; top level, lut_swap
    * - S5
      - A protection trip during a capture closes the gate part way through the gain estimation window while every rejection check still passes. The loop gain is underestimated, and the accepted table transmits about 2.7 dB low until another iteration succeeds.
      - high
      - The conditioner reports whether its gate is fully open, and the adaptation engine will reject a capture during which the gate was not fully open at any time, including the observation delay.
-     - pending (adaptation engine not built)
+     - pending (adaptation engine not built); the gate-open output exists and is checked by the conditioner testbench
