@@ -40,17 +40,30 @@ include dv/tb/tb.mk
 include dv/scripts/duc.mk
 include dv/unit/oc/oc.mk
 
-# every suite writes one "N passed, N failed" line into its results file
-TEST_SUITES := duc-tables-check model-test cfr-unit cfr-target dpd-unit oc-unit tb-test duc-spectrum tb-smoke tb-throughput
+# every suite writes one "N passed, N failed" line into its results file; suites that share a
+# build run one after the other in a group, and the groups run side by side
+TEST_GROUPS := duc-tables-check,model-test,dpd-unit,oc-unit cfr-unit,cfr-target tb-test,duc-spectrum \
+  tb-smoke,tb-throughput
+comma := ,
+TEST_SUITES := $(subst $(comma), ,$(TEST_GROUPS))
 
 test:
 	rm -rf $(RESULTS)
 	mkdir -p $(RESULTS)
+	for group in $(TEST_GROUPS); do \
+	  ( for suite in $${group//,/ }; do \
+	      $(MAKE) --no-print-directory $$suite RESULT_FILE=$(abspath $(RESULTS))/$$suite.txt > $(RESULTS)/$$suite.log 2>&1 \
+	        || echo "$$suite: exit status $$?" >> $(RESULTS)/$$suite.log; \
+	    done ) & \
+	done; \
+	wait
 	status=0; \
 	for suite in $(TEST_SUITES); do \
-	  $(MAKE) --no-print-directory $$suite RESULT_FILE=$(abspath $(RESULTS))/$$suite.txt || status=1; \
-	  if [ ! -s $(RESULTS)/$$suite.txt ]; then echo "$$suite: no result line" ; echo "0 passed, 1 failed" > $(RESULTS)/$$suite.txt; status=1; fi; \
+	  echo "==== $$suite"; cat $(RESULTS)/$$suite.log; \
+	  if grep -q "^$$suite: exit status" $(RESULTS)/$$suite.log; then status=1; fi; \
+	  if [ ! -s $(RESULTS)/$$suite.txt ]; then echo "$$suite: no result line"; echo "0 passed, 1 failed" > $(RESULTS)/$$suite.txt; status=1; fi; \
 	done; \
+	for suite in $(TEST_SUITES); do printf '%-18s %s\n' $$suite "$$(cat $(RESULTS)/$$suite.txt)"; done; \
 	cat $(RESULTS)/*.txt | awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } END { printf "test: %d passed, %d failed\n", p, f; exit (f > 0) }' || status=1; \
 	exit $$status
 

@@ -54,6 +54,10 @@ def apply(row, tree):
 def run(command, cwd, log, limit):
     # a mutant is decided by its first failing test, so the runners stop there
     environment = dict(os.environ, FAIL_FAST="1")
+    # most of a mutant's C++ is unchanged, so a compiler cache shared by all copies saves most of the build
+    if shutil.which("ccache"):
+        environment.update(OBJCACHE="ccache", CCACHE_DIR=str(cwd.parent.parent / "ccache"),
+                           CCACHE_BASEDIR=str(cwd), CCACHE_NOHASHDIR="1", CCACHE_SLOPPINESS="time_macros")
     with open(log, "w") as out:
         try:
             return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=limit,

@@ -15,7 +15,15 @@ Crabapple-DFE is the transmit digital front end of a 4T4R 5G NR TDD radio unit, 
 
 ## Features
 
-FEATURES
+- Four transmit chains, each with four carrier ports (AXI4-Stream, 16-bit I/Q at 122.88 Msps, 8-entry FIFO per port) and one 64-bit DAC port at two samples per clock.
+- Carrier upconverter: per-carrier gain, 47-tap half-band and x3 polyphase interpolation, 32-bit NCO with a quarter-wave table and first-order correction, combiner with saturation count. Carrier plans are shadowed, armed by software and applied at a symbol strobe with no output gap, and stay locked until the last unit has taken them.
+- Crest factor reduction: three peak-cancellation stages with x2 interpolated peak search, a grouping window of 2 to 16 samples, eight pulse generators per stage, 128-tap pulses from shadowed pulse banks, dropped-peak counters and a 16-entry drop log.
+- DPD actuator: twelve LUT branches with memory depth 4 and lag/lead -2 to +2, ping-pong banks swapped at a symbol marker together with their branch delays, bypass.
+- Output conditioner: integer and 1/64-sample Farrow delay, gain, IQ-imbalance matrix, DC offset, raised-cosine TDD ramps of 1 to 1024 samples, saturation counters.
+- Control: APB4 register file with counters, sticky interrupt status and per-chain resets; AXI4 subordinate (INCR, WRAP, FIXED, up to 256 beats) for the LUT and pulse shadow banks; C register header `sw/crb_dfe_regs.h`.
+- End-to-end latency from symbol strobe to DAC port: 283 clocks in the shipped build.
+
+Not built yet: the capture, alignment, correlation, solver and LUT synthesis units and the adaptation sequencer, the statistics and the protection unit. Until they are, the observation port holds `tready` high outside reset and ignores its data, `o_obs_chain_sel` comes from a register, the capture regions of the memory map answer DECERR, and LUT banks are loaded by software.
 
 ## Documents
 
@@ -26,20 +34,33 @@ The specification is in `doc/` (reStructuredText): `interface.rst` (ports, regis
 The test command, which `.ci/run` also calls:
 
 ```
-make lint elab test
+make lint elab test mutants
 ```
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the shipped build; waivers, each with its reason, are in `rtl/lint/verilator.vlt` |
 | `make elab` | Yosys (`read_slang`) elaborates the whole shipped design and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | every self-checking suite, ending with one `N passed, N failed` line |
+| `make test` | every self-checking suite, the target measurements included, ending with one `N passed, N failed` line |
+| `make mutants` | applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the suite that must catch it, or proves it equivalent with eqy |
 
 Tools: Verilator 5.052, slang, Yosys 0.69 with `read_slang`, g++ and Python 3 with NumPy.
 
 ## Measured results
 
-RESULTS
+Measured on this repository's own testbenches. Each figure names the make target that measured it.
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| samples per clock per chain over 10^6 clocks, shipped build, LUT swaps, plan changes and TDD transitions every few thousand clocks | exactly 2 | exactly 2 on all four chains, 4,167,908 DAC beats bit-exact with the model | `make tb-throughput` |
+| PAPR at 0.01 % CCDF and CFR-added EVM per carrier, two-carrier 100+100 MHz 256QAM | 7.5 dB and 2.0 % | 7.50 dB and 2.59 % / 2.58 %, **missed** (ACLR 59.4 dB) | `make cfr-target` |
+| upconverter images and NCO spurs, RTL output | 70 dB and 90 dB below the carrier | -86.5 dBc and -113.5 dBc | `make duc-spectrum` |
+| upconverter filter images and NCO spurs, quantized tables | 70 dB and 90 dB below the carrier | -79.3 dBc and -102.1 dBc | `make duc-tables-check` |
+| self-checking tests | all pass | TESTCOUNT | `make test` |
+| deliberate one-line RTL faults caught | 30 of 30, at most two waived | MUTANTS | `make mutants` |
+| worst setup slack per unit at the slow corner, after buffering and before placement, 2.713 ns clock | positive | SYNTH | `make synth` |
+
+Linearization (ACLR and NMSE after adaptation) and the adaptation cycle budget are not measured, because the adaptation engine is not built. Coverage, formal proofs and layout (`make pnr`) are not run yet.
 
 ## Known issues
 
