@@ -15,7 +15,7 @@ export TMPDIR := /tmp
 
 RESULTS := $(BUILD)/results
 
-.PHONY: all lint lint-verilator lint-slang elab test mutants synth clean
+.PHONY: all lint lint-verilator lint-slang elab test tables-check mutants synth clean
 
 all: lint elab test
 
@@ -42,7 +42,7 @@ include dv/unit/oc/oc.mk
 
 # every suite writes one "N passed, N failed" line into its results file; suites that share a
 # build run one after the other in a group, and the groups run side by side
-TEST_GROUPS := duc-tables-check,model-test,dpd-unit,oc-unit cfr-unit,cfr-target tb-test,duc-spectrum \
+TEST_GROUPS := duc-tables-check,tables-check,model-test,dpd-unit,oc-unit cfr-unit,cfr-target tb-test,duc-spectrum \
   tb-smoke,tb-throughput
 comma := ,
 TEST_SUITES := $(subst $(comma), ,$(TEST_GROUPS))
@@ -66,6 +66,17 @@ test:
 	for suite in $(TEST_SUITES); do printf '%-18s %s\n' $$suite "$$(cat $(RESULTS)/$$suite.txt)"; done; \
 	cat $(RESULTS)/*.txt | awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } END { printf "test: %d passed, %d failed\n", p, f; exit (f > 0) }' || status=1; \
 	exit $$status
+
+# committed constant tables equal their generators' output
+tables-check:
+	mkdir -p $(BUILD)/tables
+	passed=0; failed=0; \
+	if $(PYTHON) dv/scripts/gen_oc_tables.py --check rtl/oc/crb_oc_table_pkg.sv; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	if $(PYTHON) dv/scripts/gen_cfr_rsqrt_seed.py --out $(BUILD)/tables/crb_cfr_rsqrt_seed_pkg.sv \
+	  && cmp $(BUILD)/tables/crb_cfr_rsqrt_seed_pkg.sv rtl/cfr/crb_cfr_rsqrt_seed_pkg.sv; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	line="$$passed passed, $$failed failed"; echo "$$line"; \
+	[ -z "$(RESULT_FILE)" ] || echo "$$line" > "$(RESULT_FILE)"; \
+	[ $$failed -eq 0 ]
 
 # deliberate one-line faults from the mutant table, each run on a copy of the tree
 mutants:
