@@ -21,7 +21,8 @@ def render():
         "    case (index)",
     ]
     for index in range(FIRST_INDEX, ENTRIES):
-        lines.append(f"      8'd{index}: rsqrt_seed = 16'd{seed(index)};")
+        label = f"8'd{index}:"
+        lines.append(f"      {label:<9}rsqrt_seed = 16'd{seed(index)};")
     lines += [
         "      default: rsqrt_seed = '0;",
         "    endcase",
