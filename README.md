@@ -56,8 +56,8 @@ Measured on this repository's own testbenches. Each figure names the make target
 | PAPR at 0.01 % CCDF and CFR-added EVM per carrier, two-carrier 100+100 MHz 256QAM | 7.5 dB and 2.0 % | 7.50 dB and 2.59 % / 2.58 %, **missed** (ACLR 59.4 dB) | `make cfr-target` |
 | upconverter images and NCO spurs, RTL output | 70 dB and 90 dB below the carrier | -86.5 dBc and -113.5 dBc | `make duc-spectrum` |
 | upconverter filter images and NCO spurs, quantized tables | 70 dB and 90 dB below the carrier | -79.3 dBc and -102.1 dBc | `make duc-tables-check` |
-| self-checking tests | all pass | TESTCOUNT | `make test` |
-| deliberate one-line RTL faults caught | 30 of 30, at most two waived | MUTANTS | `make mutants` |
+| self-checking tests, unit and top level, targets included | all pass | 191 passed, 0 failed; the crest-factor miss is listed, not counted | `make test` |
+| deliberate one-line RTL faults (mutant table) caught | 30 of 30, at most two waived | 28 killed by their suites, 2 proved equivalent with eqy, none waived | `make mutants` |
 | worst setup slack per unit at the slow corner, after buffering and before placement, 2.713 ns clock | positive | SYNTH | `make synth` |
 
 Linearization (ACLR and NMSE after adaptation) and the adaptation cycle budget are not measured, because the adaptation engine is not built. Coverage, formal proofs and layout (`make pnr`) are not run yet.
