@@ -27,7 +27,7 @@ Not built yet: the capture, alignment, correlation, solver and LUT synthesis uni
 
 ## Documents
 
-The specification is in `doc/` (reStructuredText): `interface.rst` (ports, registers, memory map, resets and ordering rules), the unit chapters `duc.rst`, `cfr.rst`, `dpd.rst` and `out_cond.rst`, and `design_review.rst`. Software sees the block through `sw/crb_dfe_regs.h`.
+The specification is in `doc/` (reStructuredText, index in `index.rst`): `interface.rst` (ports, registers, memory map, resets and ordering rules), the unit chapters `duc.rst`, `cfr.rst`, `dpd.rst` and `out_cond.rst`, the rules fixed ahead of the adaptation engine in `adaptation.rst`, the test plan and results in `verification.rst`, and `design_review.rst`. Software sees the block through `sw/crb_dfe_regs.h`.
 
 ## Build and test
 
@@ -43,8 +43,9 @@ make lint elab test mutants
 | `make elab` | Yosys (`read_slang`) elaborates the whole shipped design and fails on any latch, combinational loop, undriven or multiply driven net |
 | `make test` | every self-checking suite, the target measurements included, ending with one `N passed, N failed` line |
 | `make mutants` | applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the suite that must catch it, or proves it equivalent with eqy |
+| `make synth` | outside CI: synthesizes each unit at the shipped size with the OpenROAD flow scripts for ASAP7 and times it at the slow and fast corners before placement |
 
-Tools: Verilator 5.052, slang, Yosys 0.69 with `read_slang`, g++ and Python 3 with NumPy.
+Tools: Verilator 5.052, slang, Yosys 0.69 with `read_slang`, eqy, g++, ccache (optional, speeds up the mutant builds) and Python 3 with NumPy; `make synth` also needs the OpenROAD flow scripts in `FLOW_HOME`. Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches); lint, elaboration, the smoke tests, the throughput run and the crest-factor run use the shipped sizes.
 
 ## Measured results
 
@@ -56,9 +57,9 @@ Measured on this repository's own testbenches. Each figure names the make target
 | PAPR at 0.01 % CCDF and CFR-added EVM per carrier, two-carrier 100+100 MHz 256QAM | 7.5 dB and 2.0 % | 7.50 dB and 2.59 % / 2.58 %, **missed** (ACLR 59.4 dB) | `make cfr-target` |
 | upconverter images and NCO spurs, RTL output | 70 dB and 90 dB below the carrier | -86.5 dBc and -113.5 dBc | `make duc-spectrum` |
 | upconverter filter images and NCO spurs, quantized tables | 70 dB and 90 dB below the carrier | -79.3 dBc and -102.1 dBc | `make duc-tables-check` |
-| self-checking tests, unit and top level, targets included | all pass | 191 passed, 0 failed; the crest-factor miss is listed, not counted | `make test` |
+| self-checking tests, unit and top level, targets included | all pass | 193 passed, 0 failed; the crest-factor miss is listed, not counted | `make test` |
 | deliberate one-line RTL faults (mutant table) caught | 30 of 30, at most two waived | 28 killed by their suites, 2 proved equivalent with eqy, none waived | `make mutants` |
-| worst setup slack per unit at the slow corner, after buffering and before placement, 2.713 ns clock | positive | SYNTH | `make synth` |
+| worst setup slack per unit at the slow corner (ASAP7, shipped size, after buffering, before placement, 2.713 ns clock) | positive | crb_out_cond 491 ps, crb_regs 1225 ps, crb_axi_mem 1499 ps, crb_dac_port 1739 ps, crb_timing 1794 ps; crb_duc, crb_cfr_stage and crb_dpd_actuator not finished in the last run | `make synth` |
 
 Linearization (ACLR and NMSE after adaptation) and the adaptation cycle budget are not measured, because the adaptation engine is not built. Coverage, formal proofs and layout (`make pnr`) are not run yet.
 
