@@ -59,7 +59,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | upconverter filter images and NCO spurs, quantized tables | 70 dB and 90 dB below the carrier | -79.3 dBc and -102.1 dBc | `make duc-tables-check` |
 | self-checking tests, unit and top level, targets included | all pass | 193 passed, 0 failed; the crest-factor miss is listed, not counted | `make test` |
 | deliberate one-line RTL faults (mutant table) caught | 30 of 30, at most two waived | 28 killed by their suites, 2 proved equivalent with eqy, none waived | `make mutants` |
-| worst setup slack per unit at the slow corner (ASAP7, shipped size, after buffering, before placement, 2.713 ns clock) | positive | crb_out_cond 491 ps, crb_regs 1225 ps, crb_axi_mem 1499 ps, crb_dac_port 1739 ps, crb_timing 1794 ps; crb_duc, crb_cfr_stage and crb_dpd_actuator not finished in the last run | `make synth` |
+| worst setup slack per unit at the slow corner (ASAP7, shipped size, after buffering, before placement, 2.713 ns clock) | positive | crb_out_cond 491 ps, crb_duc 980 ps, crb_regs 1225 ps, crb_axi_mem 1499 ps, crb_dac_port 1739 ps, crb_timing 1794 ps; crb_cfr_stage and crb_dpd_actuator not finished in the last run | `make synth` |
 
 Linearization (ACLR and NMSE after adaptation) and the adaptation cycle budget are not measured, because the adaptation engine is not built. Coverage, formal proofs and layout (`make pnr`) are not run yet.
 
