@@ -11,6 +11,7 @@
 
 #include "crb_duc_tables.h"
 #include "crb_model_duc.h"
+#include "crb_format.h"
 #include "crb_model_timing.h"
 #include "crb_model_top.h"
 
@@ -34,16 +35,6 @@ void check(bool ok, const std::string &name, const std::string &detail = "") {
   }
   std::printf("%s %s%s%s\n", ok ? "PASS" : "FAIL", name.c_str(), detail.empty() ? "" : ": ",
               detail.c_str());
-}
-
-std::string format(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
-std::string format(const char *fmt, ...) {
-  char buffer[512];
-  va_list args;
-  va_start(args, fmt);
-  std::vsnprintf(buffer, sizeof buffer, fmt, args);
-  va_end(args);
-  return buffer;
 }
 
 uint32_t freq_word(double hz) { return uint32_t(int64_t(std::llround(hz / 737.28e6 * 4294967296.0))); }

@@ -8,15 +8,6 @@
 
 namespace tb {
 
-std::string format(const char *fmt, ...) {
-  char buffer[512];
-  va_list args;
-  va_start(args, fmt);
-  std::vsnprintf(buffer, sizeof buffer, fmt, args);
-  va_end(args);
-  return buffer;
-}
-
 bool verbose = false;
 
 namespace {

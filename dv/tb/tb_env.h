@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vcrb_dfe_top.h"
+#include "crb_format.h"
 #include "crb_model_top.h"
 
 #ifndef TB_CHAINS
@@ -49,7 +50,7 @@ extern bool verbose;
 std::string plusarg(const std::string &name);
 void set_plusargs(int argc, char **argv);
 
-std::string format(const char *fmt, ...) __attribute__((format(printf, 1, 2)));
+using crb::format;
 
 class Rng {
 public:

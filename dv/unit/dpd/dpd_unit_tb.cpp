@@ -16,6 +16,7 @@
 #include <vector>
 
 #include "Vcrb_dpd_unit_top.h"
+#include "crb_format.h"
 #include "crb_model_dpd.h"
 
 using namespace crb;
@@ -29,15 +30,6 @@ constexpr uint64_t WATCHDOG_CLOCKS = 2000000;
 struct TestFailure {
   std::string message;
 };
-
-std::string format(const char *fmt, ...) {
-  char text[512];
-  va_list args;
-  va_start(args, fmt);
-  vsnprintf(text, sizeof text, fmt, args);
-  va_end(args);
-  return text;
-}
 
 uint32_t lut_addr(int branch, int entry) { return uint32_t(branch) << 8 | uint32_t(entry); }
 

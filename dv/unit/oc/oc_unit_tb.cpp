@@ -13,6 +13,7 @@
 #include <vector>
 
 #include "Vcrb_oc_unit_top.h"
+#include "crb_format.h"
 #include "crb_model_dac.h"
 #include "crb_model_oc.h"
 
@@ -26,15 +27,6 @@ constexpr int LATENCY = OutCondModel::LATENCY;
 struct TestFailure {
   std::string message;
 };
-
-std::string format(const char *fmt, ...) {
-  char text[512];
-  va_list args;
-  va_start(args, fmt);
-  vsnprintf(text, sizeof text, fmt, args);
-  va_end(args);
-  return text;
-}
 
 OcConfig identity_config() {
   OcConfig config;

@@ -4,6 +4,7 @@ The reference model is a C++ transaction-level model of Crabapple-DFE, written f
 
 | file | contents |
 |---|---|
+| `crb_format.h` | `format()`, printf into a string for test messages |
 | `crb_model_stream.h` | `Beat`, `Iq`, `BeatDelay`, rounding, `MemReq`, `MemRsp`, configuration structs |
 | `crb_model_timing.{h,cpp}` | `TimingModel`, the input slot schedule (`crb_timing`) |
 | `crb_model_duc.{h,cpp}` | `DucModel` (`crb_duc`) and `DucFloatModel`, its floating-point twin |
