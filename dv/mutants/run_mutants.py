@@ -51,13 +51,13 @@ def apply(row, tree):
     return None
 
 
-def run(command, cwd, log, limit):
+def run(command, cwd, log, limit, cache=None):
     # a mutant is decided by its first failing test, so the runners stop there
     environment = dict(os.environ, FAIL_FAST="1")
     # most of a mutant's C++ is unchanged, so a compiler cache shared by all copies saves most of the build
-    if shutil.which("ccache"):
-        environment.update(OBJCACHE="ccache", CCACHE_DIR=str(cwd.parent.parent / "ccache"),
-                           CCACHE_BASEDIR=str(cwd), CCACHE_NOHASHDIR="1", CCACHE_SLOPPINESS="time_macros")
+    if cache and shutil.which("ccache"):
+        environment.update(OBJCACHE="ccache", CCACHE_DIR=str(cache), CCACHE_BASEDIR=str(cwd),
+                           CCACHE_NOHASHDIR="1", CCACHE_SLOPPINESS="time_macros")
     with open(log, "w") as out:
         try:
             return subprocess.run(command, cwd=cwd, stdout=out, stderr=subprocess.STDOUT, timeout=limit,
@@ -103,13 +103,13 @@ def run_mutant(row, work, jobs, limit, proofs):
     make = ["make", "--no-print-directory", f"BUILD={tree / 'build'}", f"TB_JOBS={jobs}"]
     logs = work / row["id"]
 
-    status = run(make + [BUILD_TARGET[suite]], tree, logs / "build.log", limit)
+    status = run(make + [BUILD_TARGET[suite]], tree, logs / "build.log", limit, work / "ccache")
     if status is None:
         return row["id"], "build time-out"
     if status != 0:
         return row["id"], "build error"
 
-    status = run(make + [suite], tree, logs / "test.log", limit)
+    status = run(make + [suite], tree, logs / "test.log", limit, work / "ccache")
     if status is None or "wall-clock time-out" in (logs / "test.log").read_text():
         return row["id"], "time-out"
     shutil.rmtree(tree / "build", ignore_errors=True)
