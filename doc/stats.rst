@@ -639,10 +639,9 @@ W x 2^31. The counters assert that they never wrap and hold at 0xFFFFFFFF.
 Counter proof
 -------------
 
-No simulation reaches the saturation of a 32-bit counter, so the counter of
-the chain registers (``crb_regs_counter``) and the identical counter of the
-statistics unit (``crb_stats_counter``) are proved with SymbiYosys at the
-shipped width of 32 bits. ``make formal-counter`` runs the proofs in prove
+No simulation reaches the saturation of a 32-bit counter, so the counter
+module ``crb_sat_counter``, which serves the chain registers and the
+statistics unit, is proved with SymbiYosys at the shipped width of 32 bits. ``make formal-counter`` runs the proofs in prove
 mode (k-induction with the smtbmc engine and bitwuzla, induction depth 4), so
 a pass holds for every reachable state and not only up to a depth. The inputs
 are free, apart from the event count, which is assumed to be at most 2.
@@ -669,7 +668,7 @@ Each property is one expression over registered history, and the same
 properties run as concurrent assertions in a Verilator simulation of an
 8-bit counter that saturates thousands of times. Two cover statements show
 that saturation and a clear of a full counter are reachable. Two deliberate
-test bugs, applied to copies of ``crb_regs_counter`` in the build folder (the
+test bugs, applied to copies of ``crb_sat_counter`` in the build folder (the
 saturation removed, and the clear ignored), must each make the proof fail
 with a counterexample.
 
@@ -679,11 +678,9 @@ with a counterexample.
 
    * - Check
      - Result
-   * - proof of ``crb_regs_counter``
+   * - proof of ``crb_sat_counter``
      - pass (basecase and induction)
-   * - proof of ``crb_stats_counter``
-     - pass (basecase and induction)
-   * - covers of ``crb_regs_counter``
+   * - covers of ``crb_sat_counter``
      - both reached
    * - test bug, saturation removed
      - proof fails, as required

@@ -7,6 +7,7 @@ common/crb_ram_1rw_grid.sv
 common/crb_ram_1r1w_grid.sv
 common/crb_ram_1rw.sv
 common/crb_ram_1r1w.sv
+common/crb_sat_counter.sv
 -F duc/crb_duc.f
 -F cfr/crb_cfr.f
 -F dpd/crb_dpd.f

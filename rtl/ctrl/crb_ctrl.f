@@ -1,5 +1,4 @@
 crb_ctrl_pkg.sv
-crb_regs_counter.sv
 crb_regs_droplog.sv
 crb_regs_chain.sv
 crb_regs.sv

@@ -549,7 +549,7 @@ module crb_regs_chain
 
   // counters
   for (genvar k = 0; k < NUM_CARRIERS; k++) begin : g_cnt_underflow
-    crb_regs_counter #(
+    crb_sat_counter #(
         .COUNT_W(COUNT_W)
     ) u_counter (
         .i_clk  (i_clk),
@@ -561,7 +561,7 @@ module crb_regs_chain
   end
 
   for (genvar n = 0; n < NUM_CHAIN_COUNTERS; n++) begin : g_cnt_chain
-    crb_regs_counter #(
+    crb_sat_counter #(
         .COUNT_W(COUNT_W)
     ) u_counter (
         .i_clk  (i_clk),
@@ -574,7 +574,7 @@ module crb_regs_chain
 
   for (genvar s = 0; s < NUM_STAGES; s++) begin : g_cnt_stage
     for (genvar n = 0; n < NUM_STAGE_COUNTERS; n++) begin : g_cnt
-      crb_regs_counter #(
+      crb_sat_counter #(
           .COUNT_W(COUNT_W)
       ) u_counter (
           .i_clk  (i_clk),

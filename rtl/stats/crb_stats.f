@@ -1,5 +1,4 @@
 crb_stats_pkg.sv
-crb_stats_counter.sv
 crb_stats_power.sv
 crb_stats_window.sv
 crb_stats.sv

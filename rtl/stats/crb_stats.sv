@@ -279,7 +279,7 @@ module crb_stats
   for (genvar c = 0; c < NUM_CHAINS; c++) begin : g_chain
     for (genvar s = 0; s < NUM_STAGES; s++) begin : g_stage
       for (genvar n = 0; n < NUM_PEAK_COUNTERS; n++) begin : g_peak
-        crb_stats_counter #(
+        crb_sat_counter #(
             .COUNT_W(COUNT_W)
         ) u_counter (
             .i_clk(i_clk),
@@ -294,7 +294,7 @@ module crb_stats
 
     for (genvar k = 0; k < NUM_CARRIERS; k++) begin : g_carrier
       for (genvar n = 0; n < NUM_SAT_COUNTERS; n++) begin : g_sat
-        crb_stats_counter #(
+        crb_sat_counter #(
             .COUNT_W(COUNT_W)
         ) u_counter (
             .i_clk(i_clk),

@@ -34,8 +34,7 @@ module crb_counter_props
     past_count <= count;
   end
 
-`ifdef STATS_COUNTER
-  crb_stats_counter #(
+  crb_sat_counter #(
       .COUNT_W(COUNT_W)
   ) u_counter (
       .i_clk  (i_clk),
@@ -44,17 +43,6 @@ module crb_counter_props
       .i_inc  (i_inc),
       .o_count(count)
   );
-`else
-  crb_regs_counter #(
-      .COUNT_W(COUNT_W)
-  ) u_counter (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
-      .i_clear(i_clear),
-      .i_inc  (i_inc),
-      .o_count(count)
-  );
-`endif
 
   assign full = '1;
   assign expected_sum = {1'b0, past_count} + (COUNT_W + 1)'(past_inc);

@@ -9,7 +9,7 @@ import subprocess
 TIME_LIMIT = 600
 HERE = pathlib.Path(__file__).resolve().parent
 ROOT = HERE.parents[2]
-COUNTER = ROOT / "rtl/ctrl/crb_regs_counter.sv"
+COUNTER = ROOT / "rtl/common/crb_sat_counter.sv"
 PACKAGE = ROOT / "rtl/pkg/crb_pkg.sv"
 PROPS = HERE / "crb_counter_props.sv"
 
@@ -52,7 +52,7 @@ def mutant(build, name, old, new):
     text = COUNTER.read_text()
     if text.count(old) != 1:
         return False, "mutant line not found once"
-    (work / "crb_regs_counter.sv").write_text(text.replace(old, new))
+    (work / "crb_sat_counter.sv").write_text(text.replace(old, new))
     shutil.copy(PACKAGE, work)
     shutil.copy(PROPS, work)
     shutil.copy(HERE / "counter_mutant.sby", work)
@@ -87,7 +87,7 @@ def main():
     os.environ.setdefault("TMPDIR", "/tmp")
 
     results = []
-    for task in ("regs_prove", "stats_prove", "regs_cover"):
+    for task in ("prove", "cover"):
         results.append((task,) + proof(build, task))
     for name, (old, new) in MUTANTS.items():
         results.append((name,) + mutant(build, name, old, new))

@@ -1,4 +1,4 @@
-module crb_regs_counter
+module crb_sat_counter
   import crb_pkg::*;
 #(
     parameter int COUNT_W = 32
@@ -35,16 +35,16 @@ module crb_regs_counter
 `ifndef SYNTHESIS
   a_event_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_inc <= 2'd2)
-  else $error("crb_regs_counter: event count %0d above 2", i_inc);
+  else $error("crb_sat_counter: event count %0d above 2", i_inc);
 
   a_never_wraps :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_clear |=> count_r >= $past(count_r))
-  else $error("crb_regs_counter: counter wrapped");
+  else $error("crb_sat_counter: counter wrapped");
 
   a_holds_at_full :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (count_r == '1) && !i_clear |=> count_r == '1)
-  else $error("crb_regs_counter: left saturation without a clear");
+  else $error("crb_sat_counter: left saturation without a clear");
 `endif
 
 endmodule
