@@ -29,8 +29,10 @@ UNITS = {
     "top": (["rtl/top/crb_tx_chain.sv", "rtl/top/crb_dfe_top.sv"], "tb-test"),
     "accum": (["rtl/adapt/accum/*.sv"], "accum-unit"),
     "solver": (["rtl/adapt/solver/*.sv"], "solver-unit"),
-    "capture": (["rtl/adapt/capture/*.sv"], "tb-test"),
-    "seq": (["rtl/adapt/seq/*.sv"], "tb-test"),
+    "capture": (["rtl/adapt/capture/crb_capture*.sv"], "tb-test"),
+    "align": (["rtl/adapt/capture/crb_align*.sv"], "tb-test"),
+    "seq": (["rtl/adapt/seq/crb_adapt*.sv", "rtl/adapt/seq/crb_regs*.sv", "rtl/adapt/seq/crb_seq*.sv"], "tb-test"),
+    "synth": (["rtl/adapt/seq/crb_lut_synth*.sv"], "tb-test"),
     "stats": (["rtl/stats/*.sv"], "stats-test"),
 }
 
