@@ -1,16 +1,16 @@
 module crb_ram_1r1w_array #(
-  parameter int WORDS = 128,
-  parameter int WIDTH = 64,
-  parameter int ADDR_W = $clog2(WORDS)
+    parameter int WORDS  = 128,
+    parameter int WIDTH  = 64,
+    parameter int ADDR_W = $clog2(WORDS)
 ) (
-  input  logic              i_clk,
-  input  logic              i_re,
-  input  logic [ADDR_W-1:0] i_raddr,
-  output logic [ WIDTH-1:0] o_rdata,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_waddr,
-  input  logic [ WIDTH-1:0] i_wdata,
-  input  logic [ WIDTH-1:0] i_wmask
+    input  logic              i_clk,
+    input  logic              i_re,
+    input  logic [ADDR_W-1:0] i_raddr,
+    output logic [ WIDTH-1:0] o_rdata,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_waddr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    input  logic [ WIDTH-1:0] i_wmask
 );
 
   logic [WIDTH-1:0] mem[WORDS];

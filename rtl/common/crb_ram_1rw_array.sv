@@ -1,14 +1,14 @@
 module crb_ram_1rw_array #(
-  parameter int WORDS = 256,
-  parameter int WIDTH = 32,
-  parameter int ADDR_W = $clog2(WORDS)
+    parameter int WORDS  = 256,
+    parameter int WIDTH  = 32,
+    parameter int ADDR_W = $clog2(WORDS)
 ) (
-  input  logic              i_clk,
-  input  logic              i_en,
-  input  logic              i_we,
-  input  logic [ADDR_W-1:0] i_addr,
-  input  logic [ WIDTH-1:0] i_wdata,
-  output logic [ WIDTH-1:0] o_rdata
+    input  logic              i_clk,
+    input  logic              i_en,
+    input  logic              i_we,
+    input  logic [ADDR_W-1:0] i_addr,
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
   logic [WIDTH-1:0] mem[WORDS];

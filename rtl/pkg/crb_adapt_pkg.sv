@@ -102,9 +102,7 @@ package crb_adapt_pkg;
   } crb_cap_req_t;
 
   // alignment settings, quality threshold rho in Q0.16
-  typedef struct packed {
-    logic [15:0] rho;
-  } crb_align_cfg_t;
+  typedef struct packed {logic [15:0] rho;} crb_align_cfg_t;
 
   // alignment estimates
   typedef struct packed {
@@ -167,10 +165,10 @@ package crb_adapt_pkg;
 
   // shadow bank writes of the LUT synthesizer, one entry of every branch per clock
   typedef struct packed {
-    logic                                         valid;
-    logic [CHAIN_IDX_W-1:0]                       chain;
-    logic [LUT_ADDR_W-1:0]                        entry;
-    logic [NUM_BRANCHES_MAX-1:0][MEM_DATA_W-1:0]  data;
+    logic                                        valid;
+    logic [CHAIN_IDX_W-1:0]                      chain;
+    logic [LUT_ADDR_W-1:0]                       entry;
+    logic [NUM_BRANCHES_MAX-1:0][MEM_DATA_W-1:0] data;
   } crb_lut_wr_t;
 
   // binary32 register image to the solver format, subnormals flush to zero

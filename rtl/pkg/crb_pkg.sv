@@ -26,10 +26,10 @@ package crb_pkg;
 
   // chain stream, one bundle per clock, sample[0] first in time
   typedef struct packed {
-    logic      valid;
-    logic      sym;
-    logic      flip;
-    logic      dl;
+    logic              valid;
+    logic              sym;
+    logic              flip;
+    logic              dl;
     crb_pair_t sample;
   } crb_stream_t;
 
@@ -81,7 +81,7 @@ package crb_pkg;
   localparam int DPD_LAG_MAX = 2;
 
   typedef struct packed {
-    logic [DPD_MEM_DELAY_W-1:0] mem_delay;
+    logic [DPD_MEM_DELAY_W-1:0]  mem_delay;
     logic signed [DPD_LAG_W-1:0] lag;
   } crb_dpd_tap_t;
 

@@ -17,13 +17,13 @@ module crb_accum_power
 
   localparam int STAGES = POWERS - 1;
 
-  logic                        valid_r  [  STAGES-1];
-  logic                        first_r  [  STAGES-1];
-  crb_iq_t                     v_r      [  STAGES-1];
-  crb_iq_t                     x_r      [  STAGES-1];
-  crb_mag_t                    mag_r    [  STAGES-1];
-  crb_powers_t                 power_r  [  STAGES-1];
-  crb_mag_t                    power    [1:POWERS-1];
+  logic        valid_r[  STAGES-1];
+  logic        first_r[  STAGES-1];
+  crb_iq_t     v_r    [  STAGES-1];
+  crb_iq_t     x_r    [  STAGES-1];
+  crb_mag_t    mag_r  [  STAGES-1];
+  crb_powers_t power_r[  STAGES-1];
+  crb_mag_t    power  [1:POWERS-1];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -56,8 +56,8 @@ module crb_accum_power
   assign power[1] = i_mag;
 
   for (genvar k = 2; k < POWERS; k++) begin : g_chain
-    logic [PRODUCT_W-1:0] product;
-    crb_mag_t             limited_r;
+    logic     [PRODUCT_W-1:0] product;
+    crb_mag_t                 limited_r;
 
     if (k == 2) begin : g_square
       assign product = power[k-1] * i_mag;

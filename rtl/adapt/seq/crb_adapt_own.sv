@@ -73,7 +73,7 @@ module crb_adapt_own
   assign o_tap      = tap_r;
 
 `ifndef SYNTHESIS
-  crb_dpd_tap_t tap_past_r[NUM_BRANCHES];
+  crb_dpd_tap_t tap_past_r  [NUM_BRANCHES];
   logic         held_past_r;
   logic         rst_past_r;
   logic         tap_changed;

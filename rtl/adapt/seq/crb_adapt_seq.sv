@@ -31,18 +31,14 @@ module crb_adapt_seq
     output crb_cap_cfg_t  o_cap_cfg,
     input  logic          i_cap_busy,
     input  logic          i_cap_done,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  crb_cap_meas_t i_cap_meas,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // alignment
     output logic           o_align_start,
     output crb_align_cfg_t o_align_cfg,
     input  logic           i_align_busy,
     input  logic           i_align_est_done,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  crb_align_res_t i_align_res,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     // accumulation
     output logic                        o_accum_start,
@@ -152,7 +148,7 @@ module crb_adapt_seq
     candidate = '0;
     for (int offset = NUM_CHAINS; offset >= 1; offset--) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        if ((32'(last_r) + offset) % NUM_CHAINS == c) begin
+        if (32'(last_r) == (c - offset + 2 * NUM_CHAINS) % NUM_CHAINS) begin
           if (eligible[c]) begin
             candidate_found = 1'b1;
             candidate = CHAIN_IDX_W'(c);

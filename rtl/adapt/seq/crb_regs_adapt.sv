@@ -397,13 +397,13 @@ module crb_regs_adapt
                          && (32'(i_event.reason) == n - 1);
       end
 
-      crb_adapt_counter #(
+      crb_sat_counter #(
           .COUNT_W(COUNT_W)
       ) u_counter (
           .i_clk(i_clk),
           .i_rst_n(i_rst_n),
           .i_clear(write_en && (kind == AREG_COUNTER) && (32'(chain_index) == c) && (32'(index) == n)),
-          .i_inc(increment),
+          .i_inc(crb_event_t'(increment)),
           .o_count(count[c][n])
       );
     end

@@ -1,5 +1,4 @@
 crb_seq_pkg.sv
-crb_adapt_counter.sv
 crb_lut_synth_conv.sv
 crb_lut_synth_step.sv
 crb_lut_synth.sv

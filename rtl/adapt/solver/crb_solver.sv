@@ -46,8 +46,6 @@ module crb_solver
 
   typedef step_clock_t step_table_t[N];
 
-
-
   function automatic int max_int(input int a, input int b);
     return (a > b) ? a : b;
   endfunction
@@ -99,18 +97,12 @@ module crb_solver
   localparam step_table_t STEP_LAST = step_last_table();
   localparam step_table_t BACK_LAST = back_last_table();
 
-
-
-
-
-
   typedef enum logic [1:0] {
     S_IDLE,
     S_LOAD,
     S_FACTOR,
     S_BACK
   } state_t;
-
 
   typedef enum logic [3:0] {
     OP_DAMP,
@@ -124,7 +116,6 @@ module crb_solver
     OP_DMAX,
     OP_THR
   } op_kind_t;
-
 
   typedef struct packed {
     logic       valid;
