@@ -318,6 +318,12 @@ compared exactly as the integers m 4^e. ``lag_edge`` is set when P is 0 or
 Fine delay
 ~~~~~~~~~~
 
+The fine delay is found in two steps. The first fits a parabola through the
+magnitudes at the three integer lags around the peak. The second fits a
+parabola through the magnitudes of three interpolated correlations spaced a
+quarter sample apart around the first result, which removes most of the bias
+that the shape of the correlation peak gives the first step.
+
 When P is not on the edge, the values Q(P - 1), Q(P) and Q(P + 1), written
 (m1, e1), (m2, e2) and (m3, e3), are brought to the largest exponent
 E = max(e1, e2, e3), giving n1 = m1 >> (2 (E - e1)), and n2 and n3 in the same
@@ -332,10 +338,68 @@ Then
 
 and delta = 0 when P is on the edge. This is the vertex of the parabola
 through the three magnitudes, (N / (2 W)) samples, rounded half away from zero
-to 1/64 sample. The delay in 1/64 sample is J = 64 P + delta, and the
-estimates are ``lag`` = J >> 6 and ``frac`` = J mod 64, so ``lag`` is P - 1
-when delta is negative. The quotient is formed by six compare and subtract
-steps, without a divide operator.
+to 1/64 sample. The first estimate in 1/64 sample is J0 = 64 P + delta.
+
+Refinement
+~~~~~~~~~~
+
+When P lies from 6 to 249, the exact lag sums c(P - 6) to c(P + 6) are brought
+to 16 bits by one shift,
+
+* f = max(0, bitlen(OR of abs(Re c(L)) and abs(Im c(L)) over L = P - 6 to
+  P + 6) - 15),
+* b(L) = (Re c(L) >> f, Im c(L) >> f), each part from -32,768 to 32,767.
+
+For s = -1, 0 and +1, with J_s = J0 + 16 s, L_s = J_s >> 6 and
+mu_s = J_s mod 64, the interpolated correlation is
+
+   z_s = sum over t = 0 to 11 of H_t(mu_s) b(L_s - 5 + t)
+
+separately for the real and the imaginary part, exactly. Both parts of z_s
+lie within plus and minus 2^30. z_s approximates the correlation of the
+observation delayed to J_s / 64 sample with the TX samples, because the
+correlation is linear in the observation. The taps reach from lag P - 6 to
+lag P + 6 for every J0.
+
+Each z_s gets a truncated squared magnitude (m, e) by the rule of the coarse
+lag, with abs(Re z_s) and abs(Im z_s) in the place of the parts of c. The
+values of s = -1, 0 and +1 take the places of Q(P - 1), Q(P) and Q(P + 1) in
+the steps above (common exponent, roots with eight fraction bits, N and W),
+with two changes:
+
+* q2 = min(16, floor((16 abs(N) + W) / (2 W))),
+* delta2 = q2 with the sign of N, or 0 when W is zero or negative.
+
+The refined delay is J = J0 + delta2. When P is below 6 or above 249, the
+refinement is skipped and J = J0. The estimates are ``lag`` = J >> 6 and
+``frac`` = J mod 64, so ``lag`` is P - 1 or P. The quotients are formed by
+compare and subtract steps, without a divide operator.
+
+The weights H_t(mu) (t = 0 to 11, mu = 0 to 63) are a Kaiser-windowed sinc in
+Q2.14. With x = t - 5 - mu/64,
+
+* h_t = sinc(x) I0(6 sqrt(1 - (x/6)^2)) / I0(6) for abs(x) < 6 and 0
+  otherwise, with sinc(x) = sin(pi x) / (pi x) and sinc(0) = 1,
+* H_t(mu) = floor(16,384 h_t / (h_0 + ... + h_11) + 1/2),
+
+computed in double precision, with I0 summed as its power series over the
+terms k = 0 to 39. No weight lies within 0.001 of a rounding boundary. The
+weights of mu = 0 are 16,384 at t = 5 and zero elsewhere, and the sum of the
+absolute weights of one mu is at most 30,410. The script
+``dv/scripts/gen_align_interp.py`` writes the table into the package
+``crb_align_interp_pkg`` and prints it as a C++ array with ``--cpp``.
+
+Accuracy
+~~~~~~~~
+
+For a capture in which y[n] is g x[n - d] of a band-limited noise-like signal
+(occupied bandwidth from 0.25 to 0.3 of the sample rate, flat or tilted by up
+to 10 dB, one or two carriers), with an rms of 2,000 to 8,000 LSB, observation
+noise of 1.5 LSB rms and P = d + 128 from 6 to 249, J lies within 1 of
+64 (d + 128). Narrower signals can give larger errors, because the 2,048
+samples of the correlation then hold few independent samples. The estimate
+is the delay of the correlation peak, so the group delay of the PA's linear
+response over the signal band is part of it.
 
 Aligned samples
 ~~~~~~~~~~~~~~~
@@ -415,9 +479,9 @@ Timing
 ~~~~~~
 
 A start request in clock s gives the schedule below. ``o_busy`` is high from
-s + 1 to E = s + 20,990, and ``o_est_done`` is high in clock E alone, with
-``o_res`` changed in the same clock. The estimation takes 20,990 clocks
-whatever the data.
+s + 1 to E = s + 21,118, and ``o_est_done`` is high in clock E alone, with
+``o_res`` changed in the same clock. The estimation takes 21,118 clocks
+whatever the data, also when the refinement is skipped.
 
 .. list-table:: Buffer reads of one estimation
    :header-rows: 1
@@ -429,7 +493,7 @@ whatever the data.
    * - s + 1 + i, i = 0 to 16,511, with p = i div 1,032 and j = i mod 1,032
      - 3,576 + j
      - 3,640 - 8 p + j
-   * - s + 16,584 + g, g = 0 to 4,097
+   * - s + 16,712 + g, g = 0 to 4,097
      - h + g
      - 2,046 + g
 
@@ -447,7 +511,11 @@ Structure
 The correlator has 16 lanes of two complex multiply-accumulates each, one
 lane per lag of a pass, fed from a nine-word line of TX words. The lag
 values of a pass are handed to a pipeline that forms Q(L) one lag per clock
-and keeps the first largest value with its two neighbours. The fine delay
+and keeps the first largest value with its two neighbours and the exact lag
+sums of the six lags on each side. The refinement forms the three
+interpolated correlations with one complex multiply-accumulate lane, its
+weights read from a constant table one tap per clock, and hands their
+magnitudes to the fine delay unit for a second vertex. The fine delay
 (three square roots side by side, then the vertex), the loop gain, the
 quality test and the peak bound are worked out by small serial units
 (compare and subtract, shift and add, two root bits per step)

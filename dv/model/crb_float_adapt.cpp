@@ -122,4 +122,68 @@ AdaptFloatModel::Vector AdaptFloatModel::unscale(const BlockExps &block_exp, con
   return coef;
 }
 
+// The correlation of band-limited signals is band-limited in the lag, so the lag values are
+// interpolated with a Kaiser-windowed sinc, as the observation loop model delays its input.
+AdaptFloatModel::Alignment AdaptFloatModel::align(const std::vector<Iq> &x, const std::vector<Iq> &y) {
+  constexpr int FIRST = 7168;
+  constexpr int LAST = 9215;
+  constexpr int HALF = 16;
+  auto correlation = [&](int lag) {
+    Complex sum(0, 0);
+    for (int n = FIRST; n <= LAST; n++) sum += sample(y[size_t(n)]) * std::conj(sample(x[size_t(n + 128 - lag)]));
+    return sum;
+  };
+
+  // coarse peak
+  int peak = 0;
+  double best = -1.0;
+  for (int lag = 0; lag < 256; lag++) {
+    const double power = std::norm(correlation(lag));
+    if (power > best) {
+      best = power;
+      peak = lag;
+    }
+  }
+
+  // interpolated magnitude around the peak
+  std::vector<Complex> near(2 * HALF + 1);
+  for (int k = -HALF; k <= HALF; k++) near[size_t(k + HALF)] = correlation(peak + k);
+  auto bessel0 = [](double value) {
+    double sum = 1.0, term = 1.0;
+    for (int k = 1; k < 40; k++) {
+      term *= (value / (2.0 * k)) * (value / (2.0 * k));
+      sum += term;
+    }
+    return sum;
+  };
+  auto interpolate = [&](double offset) {
+    Complex sum(0, 0);
+    for (int k = -HALF; k <= HALF; k++) {
+      const double t = offset - k;
+      const double ratio = t / (HALF + 1);
+      if (std::abs(ratio) >= 1.0) continue;
+      const double sinc = std::abs(t) < 1e-12 ? 1.0 : std::sin(M_PI * t) / (M_PI * t);
+      sum += near[size_t(k + HALF)] * sinc * bessel0(8.0 * std::sqrt(1.0 - ratio * ratio)) / bessel0(8.0);
+    }
+    return sum;
+  };
+  double offset = 0.0;
+  best = -1.0;
+  for (int step = -1024; step <= 1024; step++) {
+    const double power = std::norm(interpolate(step / 1024.0));
+    if (power > best) {
+      best = power;
+      offset = step / 1024.0;
+    }
+  }
+
+  Alignment result;
+  result.lag = peak + offset;
+  double power = 0.0;
+  const int whole = int(std::lround(result.lag));
+  for (int n = FIRST; n <= LAST; n++) power += std::norm(sample(x[size_t(n + 128 - whole)]));
+  result.gain = power > 0.0 ? interpolate(offset) / power : Complex(0, 0);
+  return result;
+}
+
 }  // namespace crb

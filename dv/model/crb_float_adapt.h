@@ -46,6 +46,14 @@ public:
 
   // c_j = c~_j 2^(e_j - e_x)
   static Vector unscale(const BlockExps &block_exp, const Vector &scaled);
+
+  // Delay of the observation y against the TX buffer x over the coarse window of the
+  // alignment engine, as the peak lag in samples (delay lag - 128), and the gain y / x.
+  struct Alignment {
+    double lag = 0.0;
+    Complex gain{};
+  };
+  static Alignment align(const std::vector<Iq> &x, const std::vector<Iq> &y);
 };
 
 }  // namespace crb

@@ -1,6 +1,7 @@
 #include "crb_model_adapt.h"
 
 #include <algorithm>
+#include <cmath>
 #include <cstdlib>
 
 #include "crb_model_oc.h"
@@ -49,6 +50,37 @@ struct LagPower {
   unsigned __int128 value() const { return (unsigned __int128)m << (2 * e); }
 };
 
+// weights H_t(mu) of the refinement's interpolator, Q2.14
+struct InterpTable {
+  int weight[64][12];
+
+  InterpTable() {
+    auto bessel0 = [](double value) {
+      double sum = 1.0, term = 1.0;
+      for (int k = 1; k < 40; k++) {
+        term *= (value / (2.0 * k)) * (value / (2.0 * k));
+        sum += term;
+      }
+      return sum;
+    };
+    for (int mu = 0; mu < 64; mu++) {
+      double raw[12], total = 0.0;
+      for (int t = 0; t < 12; t++) {
+        const double x = t - 5 - mu / 64.0;
+        const double sinc = x == 0.0 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
+        raw[t] = std::abs(x) < 6.0 ? sinc * bessel0(6.0 * std::sqrt(1.0 - (x / 6.0) * (x / 6.0))) / bessel0(6.0) : 0.0;
+        total += raw[t];
+      }
+      for (int t = 0; t < 12; t++) weight[mu][t] = int(std::floor(16384.0 * raw[t] / total + 0.5));
+    }
+  }
+};
+
+const InterpTable &interp_table() {
+  static const InterpTable table;
+  return table;
+}
+
 LagPower lag_power(int64_t re, int64_t im) {
   const uint64_t a = uint64_t(std::llabs(re));
   const uint64_t b = uint64_t(std::llabs(im));
@@ -80,6 +112,7 @@ AlignResult align_estimate(const std::vector<Iq> &x, const std::vector<Iq> &y, i
 
   // coarse lag
   LagPower power[256];
+  int64_t sum_re[256], sum_im[256];
   int peak = 0;
   for (int lag = 0; lag < 256; lag++) {
     int64_t re = 0, im = 0;
@@ -89,27 +122,51 @@ AlignResult align_estimate(const std::vector<Iq> &x, const std::vector<Iq> &y, i
       re += int64_t(a.i) * b.i + int64_t(a.q) * b.q;
       im += int64_t(a.q) * b.i - int64_t(a.i) * b.q;
     }
+    sum_re[lag] = re;
+    sum_im[lag] = im;
     power[lag] = lag_power(re, im);
     if (power[lag].value() > power[peak].value()) peak = lag;
   }
   res.lag_edge = peak == 0 || peak == 255;
 
-  // parabolic fine delay over the magnitudes, eight fraction bits
-  int delta = 0;
-  if (!res.lag_edge) {
-    const LagPower &lo = power[peak - 1], &mid = power[peak], &hi = power[peak + 1];
+  // vertex of the parabola through three magnitudes, in 1/limit sample steps of 1/64
+  auto vertex = [](const LagPower &lo, const LagPower &mid, const LagPower &hi, int64_t scale, int64_t limit) {
     const int top = std::max(lo.e, std::max(mid.e, hi.e));
     const int64_t r1 = int64_t(isqrt64(uint64_t(lo.m >> (2 * (top - lo.e))) << 16));
     const int64_t r2 = int64_t(isqrt64(uint64_t(mid.m >> (2 * (top - mid.e))) << 16));
     const int64_t r3 = int64_t(isqrt64(uint64_t(hi.m >> (2 * (top - hi.e))) << 16));
     const int64_t num = r3 - r1;
     const int64_t width = 2 * r2 - r1 - r3;
-    if (width != 0) {
-      const int64_t q = (64 * std::llabs(num) + width) / (2 * width);
-      delta = int(num < 0 ? -q : q);
+    if (width <= 0) return 0;
+    const int64_t q = std::min<int64_t>(limit, (scale * std::llabs(num) + width) / (2 * width));
+    return int(num < 0 ? -q : q);
+  };
+
+  // first fine step over the integer lags
+  int fine = 64 * peak;
+  if (!res.lag_edge) fine += vertex(power[peak - 1], power[peak], power[peak + 1], 64, 32);
+
+  // refinement over interpolated correlations a quarter sample apart
+  if (peak >= 6 && peak <= 249) {
+    uint64_t all = 0;
+    for (int lag = peak - 6; lag <= peak + 6; lag++)
+      all |= uint64_t(std::llabs(sum_re[lag])) | uint64_t(std::llabs(sum_im[lag]));
+    const int shift = std::max(0, bitlen(all) - 15);
+    LagPower near[3];
+    for (int s = -1; s <= 1; s++) {
+      const int point = fine + 16 * s;
+      const int base = point >> 6;
+      const int *weight = interp_table().weight[point & 63];
+      int64_t re = 0, im = 0;
+      for (int t = 0; t < 12; t++) {
+        const int lag = base - 5 + t;
+        re += int64_t(weight[t]) * (sum_re[lag] >> shift);
+        im += int64_t(weight[t]) * (sum_im[lag] >> shift);
+      }
+      near[s + 1] = lag_power(re, im);
     }
+    fine += vertex(near[0], near[1], near[2], 16, 16);
   }
-  const int fine = 64 * peak + delta;
   res.lag = fine >> 6;
   res.frac = fine & 63;
 

@@ -16,7 +16,7 @@ namespace crb {
 
 constexpr int CAP_WORDS = 8192;
 constexpr int CAP_SAMPLES = 16384;
-constexpr int ALIGN_DURATION = 20990;
+constexpr int ALIGN_DURATION = 21118;
 constexpr int ALIGN_ANSWER_LATENCY = 18;
 constexpr int REJECT_REASONS = 10;
 

@@ -15,6 +15,12 @@ PaModel::Coefficients PaModel::reference() {
   }};
 }
 
+PaModel::Coefficients PaModel::linear() {
+  Coefficients coef{};
+  coef[0][0] = Complex(1, 0);
+  return coef;
+}
+
 Complex PaModel::reference_curve(double magnitude) {
   const double saturation = 0.6;
   const double gain = 1.0 / std::pow(1.0 + std::pow(magnitude / saturation, 4.0), 0.25);
@@ -143,6 +149,7 @@ ObsFrontEnd::ObsFrontEnd(int chains, const ObsConfig &config)
 
 void ObsFrontEnd::configure(const ObsConfig &config) {
   config_ = config;
+  for (auto &pa : pa_) pa.configure(config.pa);
   for (int c = 0; c < chains_; c++) loop_[size_t(c)].configure(config.loop_gain[c], config.loop_delay[c]);
   switch_.configure(config.switch_tau, config.switch_ring);
   adc_.configure(config.adc_gain, config.adc_noise, config.seed);

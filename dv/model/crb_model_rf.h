@@ -32,7 +32,11 @@ public:
   // memoryless curve the reference was fitted to, for the self-test
   static Complex reference_curve(double magnitude);
 
+  // unit gain without memory, so the loop alone sets the delay
+  static Coefficients linear();
+
   void reset() { history_.fill(Complex(0, 0)); }
+  void configure(const Coefficients &coef) { coef_ = coef; }
   Complex step(Complex x);
   const Coefficients &coefficients() const { return coef_; }
 
@@ -108,6 +112,7 @@ private:
 
 // the PAs of every chain, their loops, the switch and the ADC, clocked like the top
 struct ObsConfig {
+  PaModel::Coefficients pa = PaModel::reference();
   Complex loop_gain[NUM_CHAINS_MAX];
   double loop_delay[NUM_CHAINS_MAX];
   double switch_tau = 256;

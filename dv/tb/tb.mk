@@ -9,8 +9,7 @@ TB_REDUCED_DEP := $(if $(TB_PREBUILT),,tb-build-reduced)
 TB_SHIPPED_DEP := $(if $(TB_PREBUILT),,tb-build-shipped)
 TB_VERILATOR ?= verilator
 
-TB_SOURCES := $(abspath dv/tb/tb_main.cpp dv/tb/tb_env.cpp dv/tb/tb_tests.cpp dv/tb/tb_adapt.cpp dv/tb/tb_stats.cpp \
-  $(filter-out %/test_model.cpp,$(wildcard dv/model/crb_model_*.cpp)))
+TB_SOURCES := $(abspath $(wildcard dv/tb/tb_*.cpp) $(wildcard dv/model/crb_model_*.cpp) dv/model/crb_float_adapt.cpp)
 
 TB_VFLAGS := --cc --exe --build -j $(TB_JOBS) --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module crb_dfe_top -o Vtb

@@ -1,9 +1,11 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 #include <fstream>
 #include <map>
 
 #include "crb_dfe_regs.h"
+#include "crb_float_adapt.h"
 #include "tb_env.h"
 
 namespace tb {
@@ -26,6 +28,11 @@ constexpr uint16_t ADAPT_CLIP = 0x802c;
 constexpr uint16_t ADAPT_TX_POWER_MIN = 0x8030;
 constexpr uint16_t ADAPT_PEAK_MIN = 0x8038;
 constexpr uint16_t ADAPT_LAST_RESULT = 0x8080;
+constexpr uint16_t ADAPT_LAST_CAPTURE = 0x8084;
+constexpr uint16_t ADAPT_LAST_ALIGN = 0x8094;
+constexpr uint16_t ADAPT_LAST_GAIN_I = 0x8098;
+constexpr uint16_t ADAPT_LAST_GAIN_Q = 0x809c;
+constexpr uint16_t ADAPT_LAST_V_PEAK = 0x80a0;
 constexpr uint16_t ADAPT_LAST_CLOCKS = 0x80ac;
 constexpr uint16_t ADAPT_LAST_ILL = 0x80a4;
 
@@ -526,6 +533,305 @@ TestRegistrar chain_reset_swap("chain_reset_swap", 6000000, [](Env &env) {
     const uint32_t done = env.apb_read(cnt_done_reg(k));
     env.check(done > done_before[k], format("chain %d stopped adapting after the chain reset of chain %d", k, c));
   }
+});
+
+namespace {
+
+// The DPD output reaches the DAC port 13 clocks later with the conditioner's one-sample delay, and
+// the observation beat follows the DAC beat by one clock, so with a PA without memory
+// y[m] = g x[m - d] for d = 29 + loop delay - 2 OBS_DELAY samples, and the peak lag is d + 128.
+constexpr double PATH_SAMPLES = 29.0;
+
+// Capture and alignment engines, Accuracy: 64 lag + frac within 1 of 64 times the true peak lag,
+// for peak lags 6 to 249 and noise-like signals of 2,000 to 8,000 LSB rms occupying 0.25 to 0.3 of
+// the sample rate
+constexpr double DELAY_LIMIT = 1.0;
+constexpr int REFINED_FIRST = 6;
+constexpr int REFINED_LAST = 249;
+constexpr double RMS_LOW = 2000.0;
+constexpr double RMS_HIGH = 8000.0;
+constexpr double BAND_LOW = 0.25;
+constexpr double BAND_HIGH = 0.3;
+
+// carrier amplitude that puts the TX buffer near 5,000 LSB rms
+constexpr double ALIGN_AMPLITUDE = 0.14;
+
+// The chapter gives no accuracy of the inverse gain, so the testbench takes abs((gi + j gq) g / 2^14 - 1)
+// at most 0.02, which bounds the magnitude to 2 % and the phase to 0.02 rad.
+constexpr double GAIN_LIMIT = 0.02;
+
+// the floating-point twin must find the true delay much closer than the engine, or the
+// harness's path delay is wrong
+constexpr double TWIN_LIMIT = 0.5;
+
+struct AlignCase {
+  int chain = 0;
+  double loop_delay = 0.0;  // samples
+  crb::Complex loop_gain{1.0, 0.0};
+  int obs_delay = 0;        // clocks
+};
+
+struct AlignSeen {
+  uint32_t result = 0;
+  int lag = 0;
+  int frac = 0;
+  bool gain_sat = false;
+  bool quality_low = false;
+  bool lag_edge = false;
+  int gain_i = 0;
+  int gain_q = 0;
+  int v_peak = 0;
+  double twin_lag = 0.0;
+  crb::Complex twin_gain;
+  double v_largest = 0.0;
+  double tx_rms = 0.0;
+  double obs_rms = 0.0;
+  double band = 0.0;
+
+  int reason() const { return (result & (1u << 5)) ? int((result >> 8) & 0xfu) : -1; }
+  double delay() const { return 64.0 * lag + frac; }
+};
+
+// 99 % occupied bandwidth of a buffer as a fraction of the sample rate, from the mean periodogram
+// of 1,024-sample segments
+double occupied_band(const std::vector<crb::Iq> &buffer) {
+  constexpr int SIZE = 1024;
+  std::vector<double> power(SIZE, 0.0);
+  for (size_t start = 0; start + SIZE <= buffer.size(); start += SIZE) {
+    std::vector<crb::Complex> bins(SIZE);
+    for (int n = 0; n < SIZE; n++) {
+      int reversed = 0;
+      for (int bit = 1, mirror = SIZE / 2; bit < SIZE; bit <<= 1, mirror >>= 1)
+        if (n & bit) reversed |= mirror;
+      const double window = 0.5 - 0.5 * std::cos(2.0 * M_PI * n / SIZE);
+      bins[size_t(reversed)] = crb::Complex(buffer[start + size_t(n)].i, buffer[start + size_t(n)].q) * window;
+    }
+    for (int span = 2; span <= SIZE; span <<= 1) {
+      const crb::Complex turn = std::polar(1.0, -2.0 * M_PI / span);
+      for (int first = 0; first < SIZE; first += span) {
+        crb::Complex factor(1.0, 0.0);
+        for (int k = 0; k < span / 2; k++) {
+          const crb::Complex even = bins[size_t(first + k)];
+          const crb::Complex odd = bins[size_t(first + k + span / 2)] * factor;
+          bins[size_t(first + k)] = even + odd;
+          bins[size_t(first + k + span / 2)] = even - odd;
+          factor *= turn;
+        }
+      }
+    }
+    for (int k = 0; k < SIZE; k++) power[size_t(k)] += std::norm(bins[size_t(k)]);
+  }
+
+  // bins from the most negative frequency up, cut at 0.5 % and 99.5 % of the power
+  double total = 0.0;
+  for (double value : power) total += value;
+  double sum = 0.0;
+  int low = -1, high = -1;
+  for (int n = 0; n < SIZE; n++) {
+    sum += power[size_t((n + SIZE / 2) % SIZE)];
+    if (low < 0 && sum >= 0.005 * total) low = n;
+    if (high < 0 && sum >= 0.995 * total) high = n;
+  }
+  return double(high - low + 1) / SIZE;
+}
+
+double true_peak(const AlignCase &k) { return PATH_SAMPLES + k.loop_delay - 2.0 * k.obs_delay + 128.0; }
+
+crb::Complex true_gain(Env &env, const AlignCase &k) { return k.loop_gain * env.obs.config().adc_gain; }
+
+// noise-like two-carrier traffic, a PA without memory, single mode on every chain, interrupts on
+void align_setup(Env &env) {
+  traffic(env, ALIGN_AMPLITUDE);
+  crb::ObsConfig config = env.obs.config();
+  config.pa = crb::PaModel::linear();
+  env.obs.configure(config);
+  env.apb_write_ok(ADAPT_CTRL, MODE_SINGLE);
+  env.apb_write_ok(ADAPT_ENABLE, (1u << CHAINS) - 1u);
+  env.apb_write_ok(ADAPT_IRQ_ENABLE, 0xf);
+  env.run(10);
+}
+
+// One iteration on the loop of the case. PEAK_MIN 0xFFFF rejects it after the alignment check,
+// so only the capture and the estimation run.
+AlignSeen align_run(Env &env, const AlignCase &k, uint32_t peak_min) {
+  crb::ObsConfig config = env.obs.config();
+  config.loop_delay[k.chain] = k.loop_delay;
+  config.loop_gain[k.chain] = k.loop_gain;
+  config.seed = env.rng().next();
+  env.obs.configure(config);
+  env.apb_write_ok(ADAPT_OBS_DELAY, uint32_t(k.obs_delay));
+  env.apb_write_ok(ADAPT_PEAK_MIN, peak_min);
+
+  AlignSeen seen;
+  seen.result = single_iteration(env, k.chain);
+  env.apb_read(ADAPT_LAST_CAPTURE);
+  const uint32_t align = env.apb_read(ADAPT_LAST_ALIGN);
+  seen.lag = int(align & CRB_ADAPT_ALIGN_LAG_MASK);
+  seen.frac = int((align >> CRB_ADAPT_ALIGN_FRAC_SHIFT) & CRB_ADAPT_ALIGN_FRAC_MASK);
+  seen.gain_sat = align & CRB_ADAPT_ALIGN_GAIN_SAT;
+  seen.quality_low = align & (1u << 17);
+  seen.lag_edge = align & (1u << 18);
+  seen.gain_i = int32_t(env.apb_read(ADAPT_LAST_GAIN_I));
+  seen.gain_q = int32_t(env.apb_read(ADAPT_LAST_GAIN_Q));
+  seen.v_peak = int(env.apb_read(ADAPT_LAST_V_PEAK));
+  env.apb_write_ok(ADAPT_IRQ_STATUS, 0xf);
+
+  // the buffers of the capture, equal to the RTL's by the lockstep comparison
+  const auto &engine = env.model().engine();
+  const crb::AdaptFloatModel::Alignment twin = crb::AdaptFloatModel::align(engine.tx_buffer(), engine.obs_buffer());
+  seen.twin_lag = twin.lag;
+  seen.twin_gain = twin.gain;
+  for (const crb::FitPair &pair : crb::align_pairs(engine.tx_buffer(), engine.obs_buffer(), engine.last_align()))
+    seen.v_largest = std::max(seen.v_largest, std::hypot(double(pair.v.i), double(pair.v.q)));
+  auto rms = [](const std::vector<crb::Iq> &buffer) {
+    double sum = 0.0;
+    for (const crb::Iq &value : buffer) sum += double(value.i) * value.i + double(value.q) * value.q;
+    return std::sqrt(sum / double(buffer.size()));
+  };
+  seen.tx_rms = rms(engine.tx_buffer());
+  seen.obs_rms = rms(engine.obs_buffer());
+  seen.band = occupied_band(engine.tx_buffer());
+  return seen;
+}
+
+// Checks of one in-window case, every failure counted and printed. A case expected to pass the
+// alignment check ends on the low peak check (reason 5) with no alignment flag. The delay is held to
+// the chapter's accuracy only inside its conditions, and printed otherwise.
+int align_judge(Env &env, int index, const AlignCase &k, const AlignSeen &seen, bool check_gain) {
+  const double peak = true_peak(k);
+  const double error = seen.delay() - 64.0 * peak;
+  const double twin_error = 64.0 * (seen.twin_lag - peak);
+  const crb::Complex inverse(seen.gain_i / 16384.0, seen.gain_q / 16384.0);
+  const double gain_error = std::abs(inverse * true_gain(env, k) - 1.0);
+  const double twin_gain_error = std::abs(seen.twin_gain / true_gain(env, k) - 1.0);
+  const int coarse = int(std::lround(peak));
+  const bool stated = coarse >= REFINED_FIRST && coarse <= REFINED_LAST && seen.tx_rms >= RMS_LOW &&
+                      seen.tx_rms <= RMS_HIGH && seen.obs_rms >= RMS_LOW && seen.obs_rms <= RMS_HIGH &&
+                      seen.band >= BAND_LOW && seen.band <= BAND_HIGH;
+  std::printf("case %2d chain %d: true peak %9.4f, lag %3d frac %2d, error %+6.2f/64%s, twin %+6.3f/64, "
+              "gain %7d %7d error %.4f, twin %.4f, v_peak %d over %.1f, rms %.0f %.0f, band %.3f, flags %d%d%d, result %08x\n",
+              index, k.chain, peak, seen.lag, seen.frac, error, stated ? "" : " (not stated)", twin_error,
+              seen.gain_i, seen.gain_q, gain_error, twin_gain_error, seen.v_peak, seen.v_largest, seen.tx_rms,
+              seen.obs_rms, seen.band, seen.gain_sat, seen.quality_low, seen.lag_edge, seen.result);
+  int failures = 0;
+  auto expect = [&](bool condition, const std::string &what) {
+    if (condition) return;
+    std::printf("FAIL case %d: %s\n", index, what.c_str());
+    failures++;
+  };
+  expect(seen.reason() == 5 && int(seen.result & 3u) == k.chain,
+         format("LAST_RESULT %08x, expected the low peak rejection of chain %d after the alignment", seen.result,
+                k.chain));
+  expect(!seen.quality_low && !seen.lag_edge, "alignment flagged as poor inside the window");
+  if (stated) expect(std::abs(error) <= DELAY_LIMIT, format("delay off by %.2f/64 sample", error));
+  expect(std::abs(twin_error) <= TWIN_LIMIT, format("floating-point twin off by %.3f/64 sample", twin_error));
+  expect(seen.v_largest <= seen.v_peak, "an aligned pair exceeds v_peak");
+  if (check_gain) {
+    expect(!seen.gain_sat, "inverse gain saturated");
+    expect(gain_error <= GAIN_LIMIT, format("inverse gain off by %.4f", gain_error));
+  }
+  return failures;
+}
+
+}  // namespace
+
+// fractional loop delays over the whole step, both ends included, with known gains on every chain
+TestRegistrar align_frac_sweep("align_frac_sweep", 1500000, [](Env &env) {
+  align_setup(env);
+  const int CASES = 20;
+  int failures = 0;
+  for (int index = 0; index < CASES; index++) {
+    AlignCase k;
+    k.chain = index % CHAINS;
+    k.loop_delay = 16 + (7 * index) % 61 + (63.0 / 64.0) * index / (CASES - 1);
+    k.obs_delay = (11 * index) % 70;
+    k.loop_gain = std::polar(0.45 + 0.05 * ((5 * index) % 9), 0.9 * index);
+    failures += align_judge(env, index, k, align_run(env, k, 0xffff), true);
+  }
+  env.check(failures == 0, format("%d checks failed over %d delays", failures, CASES));
+});
+
+// peak lags on the window edges and beyond report poor alignment, lags just inside do not
+TestRegistrar align_lag_edges("align_lag_edges", 1000000, [](Env &env) {
+  align_setup(env);
+  int failures = 0;
+  auto judge_poor = [&](int index, const AlignCase &k, bool edge) {
+    const AlignSeen seen = align_run(env, k, 0x1000);
+    std::printf("case %2d chain %d: true peak %9.4f, lag %3d frac %2d, flags %d%d%d, result %08x\n", index,
+                k.chain, true_peak(k), seen.lag, seen.frac, seen.gain_sat, seen.quality_low, seen.lag_edge,
+                seen.result);
+    bool good = seen.reason() == 7 && int(seen.result & 3u) == k.chain && (seen.quality_low || seen.lag_edge);
+    if (edge) {
+      const int expected_lag = int(std::lround(true_peak(k)));
+      good = good && seen.lag_edge && seen.lag == expected_lag && seen.frac == 0;
+    }
+    if (!good) {
+      std::printf("FAIL case %d: expected a poor alignment rejection%s\n", index,
+                  edge ? " with LAG_EDGE, the edge lag and frac 0" : "");
+      failures++;
+    }
+  };
+
+  // peak lag 0 and 255
+  const double at_zero = -PATH_SAMPLES - 128.0 + 200.0;
+  judge_poor(0, AlignCase{0, at_zero, {0.7, 0.3}, 100}, true);
+  judge_poor(1, AlignCase{CHAINS - 1, 255.0 - 128.0 - PATH_SAMPLES, {0.6, -0.2}, 0}, true);
+
+  // beyond either edge
+  judge_poor(2, AlignCase{0, at_zero - 1.0, {0.7, 0.3}, 100}, false);
+  judge_poor(3, AlignCase{CHAINS - 1, at_zero - 0.6 + 20.0, {-0.5, 0.4}, 120}, false);
+  judge_poor(4, AlignCase{0, 256.0 - 128.0 - PATH_SAMPLES, {0.6, -0.2}, 0}, false);
+  judge_poor(5, AlignCase{CHAINS - 1, 290.4 - 128.0 - PATH_SAMPLES, {0.3, 0.6}, 0}, false);
+
+  // just inside: peak lag 1 and 254, a delay that rounds to lag 0, a quarter inside, and both ends of
+  // the refinement range
+  const AlignCase inside[] = {
+      {0, at_zero + 1.0, {0.7, 0.3}, 100},
+      {CHAINS - 1, at_zero + 0.75, {-0.6, -0.3}, 100},
+      {0, 254.0 - 128.0 - PATH_SAMPLES, {0.5, 0.5}, 0},
+      {CHAINS - 1, 254.25 - 128.0 - PATH_SAMPLES, {0.2, -0.7}, 0},
+      {0, at_zero + 5.0, {0.6, 0.1}, 100},
+      {CHAINS - 1, at_zero + 6.0, {-0.3, 0.6}, 100},
+      {0, 249.0 - 128.0 - PATH_SAMPLES, {0.4, 0.5}, 0},
+      {CHAINS - 1, 249.9 - 128.0 - PATH_SAMPLES, {0.7, 0.0}, 0},
+  };
+  int index = 6;
+  for (const AlignCase &k : inside) failures += align_judge(env, index++, k, align_run(env, k, 0xffff), true);
+  env.check(failures == 0, format("%d checks failed", failures));
+});
+
+// the inverse gain over magnitude and phase, and limited parts beyond 8
+TestRegistrar align_gains("align_gains", 800000, [](Env &env) {
+  align_setup(env);
+  int failures = 0;
+  const crb::Complex gains[] = {{1.0, 0.0}, {0.0, 0.9}, {-0.8, 0.0}, {0.35, -0.35}, {0.2, 0.0}};
+  int index = 0;
+  for (const crb::Complex &gain : gains) {
+    const AlignCase k{index % CHAINS, 40.0 + 3.3 * index, gain, 0};
+    failures += align_judge(env, index, k, align_run(env, k, 0xffff), true);
+    index++;
+  }
+
+  // 1/g = 10 at 200 degrees, then 10 at 110 degrees: one part beyond the limit, the other not
+  for (double degrees : {-200.0, -110.0}) {
+    const AlignCase k{index % CHAINS, 52.5, std::polar(0.1, degrees * M_PI / 180.0), 0};
+    const AlignSeen seen = align_run(env, k, 0xffff);
+    failures += align_judge(env, index, k, seen, false);
+    const crb::Complex inverse = 16384.0 / true_gain(env, k);
+    const bool real_over = std::abs(inverse.real()) > 131071.0;
+    const int limited = real_over ? seen.gain_i : seen.gain_q;
+    const double free_part = real_over ? inverse.imag() : inverse.real();
+    const int other = real_over ? seen.gain_q : seen.gain_i;
+    const double expect_limited = real_over ? inverse.real() : inverse.imag();
+    if (!seen.gain_sat || std::abs(limited) != 131071 || (limited > 0) != (expect_limited > 0) ||
+        std::abs(other - free_part) > GAIN_LIMIT * std::abs(inverse)) {
+      std::printf("FAIL case %d: expected GAIN_SAT with the %s part at %s131071 and the other near %.0f\n", index,
+                  real_over ? "real" : "imaginary", expect_limited > 0 ? "+" : "-", free_part);
+      failures++;
+    }
+    index++;
+  }
+  env.check(failures == 0, format("%d checks failed", failures));
 });
 
 namespace {

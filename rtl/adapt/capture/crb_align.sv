@@ -36,9 +36,16 @@ module crb_align
   // schedule in clocks after the start request
   localparam int CYCLE_W = 15;
   localparam int FINE_START = 16544;
-  localparam int GAIN_START = 16584;
-  localparam int SOLVE_START = 20694;
-  localparam int EST_CLOCKS = 20990;
+  localparam int GAIN_START = 16712;
+  localparam int SOLVE_START = 20822;
+  localparam int EST_CLOCKS = 21118;
+
+  // refinement over the lag sums of SIDE lags on each side of the peak
+  localparam int SIDE = 6;
+  localparam int SPAN = 2 * SIDE + 1;
+  localparam logic [ALIGN_LAG_W-1:0] REFINE_FIRST = ALIGN_LAG_W'(SIDE);
+  localparam logic [ALIGN_LAG_W-1:0] REFINE_LAST = ALIGN_LAG_W'(ALIGN_LAGS - 1 - SIDE);
+  localparam int DELAY_W = ALIGN_LAG_W + ALIGN_FRAC_W;
 
   typedef logic [CAP_WORD_ADDR_W-1:0] word_addr_t;
   typedef logic [$clog2(STREAM_READS)-1:0] step_t;
@@ -90,10 +97,25 @@ module crb_align
   logic           [   ALIGN_LAG_W-1:0] peak_lag;
   logic           [      METRIC_W-1:0] peak_metric       [        3];
   logic           [         EXP_W-1:0] peak_exp          [        3];
+  logic signed    [    CORR_SUM_W-1:0] peak_sum_re       [     SPAN];
+  logic signed    [    CORR_SUM_W-1:0] peak_sum_im       [     SPAN];
   logic                                fine_start;
   logic           [   ALIGN_LAG_W-1:0] fine_lag;
   logic           [  ALIGN_FRAC_W-1:0] fine_frac;
   logic                                fine_done;
+  logic           [      METRIC_W-1:0] fine_metric       [        3];
+  logic           [         EXP_W-1:0] fine_exp          [        3];
+  logic           [       DELAY_W-1:0] fine_base;
+  logic                                refine_phase_r;
+  logic           [       DELAY_W-1:0] first_delay_r;
+  logic                                refine_start;
+  logic           [      METRIC_W-1:0] refine_metric     [        3];
+  logic           [         EXP_W-1:0] refine_exp        [        3];
+  logic                                refine_done;
+  logic                                refine_skip;
+  logic           [   ALIGN_LAG_W-1:0] delay_lag_r;
+  logic           [  ALIGN_FRAC_W-1:0] delay_frac_r;
+  logic                                delay_ready_r;
 
   // gain pass and solution
   crb_pair_t                           stream_obs;
@@ -165,7 +187,7 @@ module crb_align
   end
 
   assign peak_clear  = accept_start;
-  assign fine_start  = est_busy_r && cycle_r == CYCLE_W'(FINE_START);
+  assign fine_start  = (est_busy_r && cycle_r == CYCLE_W'(FINE_START)) || refine_done;
   assign solve_start = est_busy_r && cycle_r == CYCLE_W'(SOLVE_START);
 
   // read sequencer, o_rd is loaded one clock ahead of its use
@@ -304,7 +326,8 @@ module crb_align
       .LAGS  (PASS_LAGS),
       .CORR_W(CORR_SUM_W),
       .MAG_W ((METRIC_W - 1) / 2),
-      .EXP_W (EXP_W)
+      .EXP_W (EXP_W),
+      .SIDE  (SIDE)
   ) u_peak (
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
@@ -314,10 +337,55 @@ module crb_align
       .i_valid (bank_valid),
       .o_lag   (peak_lag),
       .o_metric(peak_metric),
-      .o_exp   (peak_exp)
+      .o_exp   (peak_exp),
+      .o_sum_re(peak_sum_re),
+      .o_sum_im(peak_sum_im)
   );
 
-  // fine delay
+  // fine delay, first from the lags around the peak, then from the refined points
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      refine_phase_r <= 1'b0;
+      delay_ready_r  <= 1'b0;
+    end else if (accept_start) begin
+      refine_phase_r <= 1'b0;
+      delay_ready_r  <= 1'b0;
+    end else if (fine_done) begin
+      refine_phase_r <= 1'b1;
+      delay_ready_r  <= refine_phase_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (fine_done && !refine_phase_r) begin
+      first_delay_r <= {fine_lag, fine_frac};
+    end
+  end
+
+  assign refine_start = fine_done && !refine_phase_r;
+  assign refine_skip  = peak_lag < REFINE_FIRST || peak_lag > REFINE_LAST;
+  assign fine_base    = refine_phase_r ? first_delay_r : {peak_lag, ALIGN_FRAC_W'(0)};
+  assign fine_metric  = refine_phase_r ? refine_metric : peak_metric;
+  assign fine_exp     = refine_phase_r ? refine_exp : peak_exp;
+
+  crb_align_refine #(
+      .CORR_W(CORR_SUM_W),
+      .SIDE  (SIDE),
+      .MAG_W ((METRIC_W - 1) / 2),
+      .EXP_W (EXP_W)
+  ) u_refine (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_start (refine_start),
+      .i_peak  (peak_lag),
+      .i_delay (first_delay_r),
+      .i_sum_re(peak_sum_re),
+      .i_sum_im(peak_sum_im),
+      .o_metric(refine_metric),
+      .o_exp   (refine_exp),
+      .o_done  (refine_done)
+  );
+
   crb_align_fine #(
       .METRIC_W(METRIC_W),
       .EXP_W   (EXP_W)
@@ -325,18 +393,31 @@ module crb_align
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_start (fine_start),
+      .i_refine(refine_phase_r),
       .i_peak  (peak_lag),
-      .i_metric(peak_metric),
-      .i_exp   (peak_exp),
+      .i_base  (fine_base),
+      .i_metric(fine_metric),
+      .i_exp   (fine_exp),
       .o_lag   (fine_lag),
       .o_frac  (fine_frac),
       .o_done  (fine_done)
   );
 
+  // refined delay, or the first one near the ends of the lag range
+  always_ff @(posedge i_clk) begin
+    if (fine_done && refine_phase_r) begin
+      if (refine_skip) begin
+        {delay_lag_r, delay_frac_r} <= first_delay_r;
+      end else begin
+        {delay_lag_r, delay_frac_r} <= {fine_lag, fine_frac};
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     logic [CAP_SAMPLE_ADDR_W-1:0] first_tap;
-    first_tap = CAP_SAMPLE_ADDR_W'(STREAM_OBS_BASE) + CAP_SAMPLE_ADDR_W'(fine_lag);
-    if (fine_done) begin
+    first_tap = CAP_SAMPLE_ADDR_W'(STREAM_OBS_BASE) + CAP_SAMPLE_ADDR_W'(delay_lag_r);
+    if (delay_ready_r) begin
       stream_obs_base_r <= first_tap[CAP_SAMPLE_ADDR_W-1:1];
       stream_odd_r      <= first_tap[0];
     end
@@ -350,7 +431,7 @@ module crb_align
       .i_shift(data_stream_r[CAP_RD_LATENCY-1]),
       .i_valid(data_stream_r[CAP_RD_LATENCY-1] && data_pairs_r[CAP_RD_LATENCY-1]),
       .i_odd  (stream_odd_r),
-      .i_frac (fine_frac),
+      .i_frac (delay_frac_r),
       .o_obs  (stream_obs),
       .o_tx   (stream_tx),
       .o_valid(stream_valid)
@@ -397,8 +478,8 @@ module crb_align
   // estimates
   always_ff @(posedge i_clk) begin
     if (solve_done) begin
-      res_r.lag         <= fine_lag;
-      res_r.frac        <= fine_frac;
+      res_r.lag         <= delay_lag_r;
+      res_r.frac        <= delay_frac_r;
       res_r.gain_inv    <= solve_gain;
       res_r.gain_sat    <= solve_gain_sat;
       res_r.quality_low <= solve_quality_low;
@@ -507,6 +588,18 @@ module crb_align
   a_pass_answer :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_pass |-> ##18 o_pair.valid && o_pair.first)
   else $error("crb_align: first pair not 18 clocks after the request");
+
+  a_delay_before_gain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) est_busy_r && cycle_r == CYCLE_W'(GAIN_START - 2) |-> delay_ready_r)
+  else $error("crb_align: refined delay not ready before the gain pass");
+
+  a_refine_after_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refine_done |-> refine_phase_r && !delay_ready_r)
+  else $error("crb_align: refinement done outside its phase");
+
+  a_two_vertices :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) fine_done && refine_phase_r |-> !delay_ready_r)
+  else $error("crb_align: more than two vertex runs in one estimation");
 
   a_no_pass_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(est_busy_r && pass_busy_r))

@@ -5,15 +5,17 @@ module crb_align_fine
     parameter int METRIC_W = 31,
     parameter int EXP_W = 6
 ) (
-    input  logic                    i_clk,
-    input  logic                    i_rst_n,
-    input  logic                    i_start,
-    input  logic [ ALIGN_LAG_W-1:0] i_peak,
-    input  logic [    METRIC_W-1:0] i_metric[3],
-    input  logic [       EXP_W-1:0] i_exp   [3],
-    output logic [ ALIGN_LAG_W-1:0] o_lag,
-    output logic [ALIGN_FRAC_W-1:0] o_frac,
-    output logic                    o_done
+    input  logic                                i_clk,
+    input  logic                                i_rst_n,
+    input  logic                                i_start,
+    input  logic                                i_refine,
+    input  logic [             ALIGN_LAG_W-1:0] i_peak,
+    input  logic [ALIGN_LAG_W+ALIGN_FRAC_W-1:0] i_base,
+    input  logic [                METRIC_W-1:0] i_metric[3],
+    input  logic [                   EXP_W-1:0] i_exp   [3],
+    output logic [             ALIGN_LAG_W-1:0] o_lag,
+    output logic [            ALIGN_FRAC_W-1:0] o_frac,
+    output logic                                o_done
 );
 
   localparam int QUOTIENT_W = ALIGN_FRAC_W;
@@ -21,8 +23,10 @@ module crb_align_fine
   localparam int RADICAND_W = METRIC_W + ROOT_SCALE_W + 1;
   localparam int ROOT_W = RADICAND_W / 2;
   localparam int ROOT_REM_W = ROOT_W + 3;
-  localparam int CURVE_W = ROOT_W + 2;
-  localparam int DIVIDEND_W = CURVE_W + ALIGN_FRAC_W + 1;
+  localparam int CURVE_W = ROOT_W + 3;
+  localparam int DIVIDEND_W = CURVE_W + ALIGN_FRAC_W;
+  localparam int REFINE_SCALE_W = 4;
+  localparam int REFINE_LIMIT = 16;
   localparam int STEPS = QUOTIENT_W;
   localparam int DELAY_W = ALIGN_LAG_W + ALIGN_FRAC_W;
   localparam logic [ALIGN_LAG_W-1:0] LAG_LAST = '1;
@@ -49,10 +53,12 @@ module crb_align_fine
   logic        [  ROOT_REM_W-1:0] root_rem    [3];
   logic        [  ROOT_REM_W-1:0] root_trial  [3];
   logic signed [     CURVE_W-1:0] slope_r;
-  logic        [     CURVE_W-1:0] partial_r;
-  logic        [     CURVE_W-1:0] curve_r;
+  logic signed [     CURVE_W-1:0] partial_r;
+  logic signed [     CURVE_W-1:0] curve_r;
   logic        [     CURVE_W-1:0] slope_abs_r;
   logic                           negative_r;
+  logic                           flat_r;
+  logic                           limit_r;
   logic        [  DIVIDEND_W-1:0] remainder_r;
   logic        [  QUOTIENT_W-1:0] quotient_r;
   logic                           edge_peak;
@@ -62,7 +68,7 @@ module crb_align_fine
   logic        [ALIGN_FRAC_W-1:0] frac_r;
   logic                           done_r;
 
-  assign edge_peak = (i_peak == '0) || (i_peak == LAG_LAST);
+  assign edge_peak = !i_refine && ((i_peak == '0) || (i_peak == LAG_LAST));
   assign divisor   = DIVIDEND_W'({curve_r, 1'b0}) << (5'(STEPS - 1) - step_r);
 
   // square roots of the three values scaled by 2^16, two bits per step
@@ -149,7 +155,7 @@ module crb_align_fine
       end
       SLOPE: begin
         slope_r   <= CURVE_W'(root_r[2]) - CURVE_W'(root_r[0]);
-        partial_r <= {1'b0, root_r[1], 1'b0} - CURVE_W'(root_r[0]);
+        partial_r <= CURVE_W'({root_r[1], 1'b0}) - CURVE_W'(root_r[0]);
       end
       CURVE: begin
         curve_r     <= partial_r - CURVE_W'(root_r[2]);
@@ -157,10 +163,18 @@ module crb_align_fine
         negative_r  <= slope_r[CURVE_W-1];
       end
       DIVIDEND: begin
-        remainder_r <= DIVIDEND_W'({slope_abs_r, 6'b000000}) + DIVIDEND_W'(curve_r);
-        quotient_r  <= '0;
+        if (i_refine) begin
+          remainder_r <= DIVIDEND_W'({slope_abs_r, REFINE_SCALE_W'(0)}) + DIVIDEND_W'(curve_r);
+        end else begin
+          remainder_r <= {slope_abs_r, ALIGN_FRAC_W'(0)} + DIVIDEND_W'(curve_r);
+        end
+        flat_r     <= curve_r <= 0;
+        quotient_r <= '0;
       end
       DIVIDE: begin
+        if (step_r == '0) begin
+          limit_r <= i_refine && remainder_r >= DIVIDEND_W'({curve_r, 5'b00000});
+        end
         if (remainder_r >= divisor) begin
           remainder_r <= remainder_r - divisor;
           quotient_r  <= {quotient_r[QUOTIENT_W-2:0], 1'b1};
@@ -175,14 +189,16 @@ module crb_align_fine
     endcase
   end
 
-  // J = 64 P + delta, delta zero on the edge or on a flat top
+  // base plus the vertex, zero on the edge or on a flat or hollow top
   always_comb begin
-    delay = (DELAY_W + 1)'({i_peak, 6'b000000});
-    if (!edge_peak && curve_r != '0) begin
+    logic [QUOTIENT_W-1:0] step;
+    step  = limit_r ? QUOTIENT_W'(REFINE_LIMIT) : quotient_r;
+    delay = (DELAY_W + 1)'(i_base);
+    if (!edge_peak && !flat_r) begin
       if (negative_r) begin
-        delay = delay - (DELAY_W + 1)'(quotient_r);
+        delay = delay - (DELAY_W + 1)'(step);
       end else begin
-        delay = delay + (DELAY_W + 1)'(quotient_r);
+        delay = delay + (DELAY_W + 1)'(step);
       end
     end
   end
@@ -194,12 +210,20 @@ module crb_align_fine
 `ifndef SYNTHESIS
   // verilog_format: off
   a_vertex_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == DIVIDEND && !edge_peak |-> slope_abs_r <= curve_r)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == DIVIDEND && !i_refine && !edge_peak |-> slope_abs_r <= unsigned'(curve_r))
   else $error("crb_align_fine: peak value below a neighbour");
 
   a_quotient_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == RESULT && !edge_peak && curve_r != '0 |-> quotient_r <= 6'd32)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == RESULT && !i_refine && !edge_peak && !flat_r |-> quotient_r <= 6'd32)
   else $error("crb_align_fine: fine delay beyond half a sample");
+
+  a_refined_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r == RESULT && i_refine && !flat_r && !limit_r |-> quotient_r < 6'(REFINE_LIMIT))
+  else $error("crb_align_fine: refinement quotient beyond its limit");
+
+  a_mode_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) state_r != IDLE |=> $stable(i_refine) && $stable(i_base))
+  else $error("crb_align_fine: mode or base changed during a run");
   // verilog_format: on
 `endif
 

@@ -5,56 +5,74 @@ module crb_align_peak
     parameter int LAGS   = 16,
     parameter int CORR_W = 44,
     parameter int MAG_W  = 15,
-    parameter int EXP_W  = 6
+    parameter int EXP_W  = 6,
+    parameter int SIDE   = 6
 ) (
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_clear,
-    input  logic signed [     CORR_W-1:0] i_re    [LAGS],
-    input  logic signed [     CORR_W-1:0] i_im    [LAGS],
+    input  logic signed [     CORR_W-1:0] i_re    [    LAGS],
+    input  logic signed [     CORR_W-1:0] i_im    [    LAGS],
     input  logic                          i_valid,
     output logic        [ALIGN_LAG_W-1:0] o_lag,
-    output logic        [      2*MAG_W:0] o_metric[   3],
-    output logic        [      EXP_W-1:0] o_exp   [   3]
+    output logic        [      2*MAG_W:0] o_metric[       3],
+    output logic        [      EXP_W-1:0] o_exp   [       3],
+    output logic signed [     CORR_W-1:0] o_sum_re[2*SIDE+1],
+    output logic signed [     CORR_W-1:0] o_sum_im[2*SIDE+1]
 );
 
   localparam int METRIC_W = 2 * MAG_W + 1;
   localparam int STAGES = 5;
   localparam int INDEX_W = $clog2(LAGS);
+  localparam int SPAN = 2 * SIDE + 1;
 
   typedef logic [METRIC_W-1:0] metric_t;
   typedef logic [EXP_W-1:0] exp_t;
   typedef logic [CORR_W-1:0] magnitude_t;
 
-  logic signed [     CORR_W-1:0] shift_re_r   [    LAGS];
-  logic signed [     CORR_W-1:0] shift_im_r   [    LAGS];
-  logic        [      INDEX_W:0] feed_count_r;
-  logic                          feed;
-  logic        [       STAGES:1] valid_r;
-  logic        [ALIGN_LAG_W-1:0] lag_r        [STAGES+1];
+  logic signed [        CORR_W-1:0] shift_re_r   [    LAGS];
+  logic signed [        CORR_W-1:0] shift_im_r   [    LAGS];
+  logic        [         INDEX_W:0] feed_count_r;
+  logic                             feed;
+  logic        [          STAGES:1] valid_r;
+  logic        [   ALIGN_LAG_W-1:0] lag_r        [STAGES+1];
 
-  magnitude_t                    abs_re_r;
-  magnitude_t                    abs_im_r;
-  magnitude_t                    abs_re_d_r;
-  magnitude_t                    abs_im_d_r;
-  exp_t                          exp_r        [     2:4];
-  logic        [      MAG_W-1:0] mag_re_r;
-  logic        [      MAG_W-1:0] mag_im_r;
-  logic        [    2*MAG_W-1:0] square_re_r;
-  logic        [    2*MAG_W-1:0] square_im_r;
-  metric_t                       metric_r;
-  exp_t                          metric_exp_r;
+  magnitude_t                       abs_re_r;
+  magnitude_t                       abs_im_r;
+  magnitude_t                       abs_re_d_r;
+  magnitude_t                       abs_im_d_r;
+  exp_t                             exp_r        [     2:4];
+  logic        [         MAG_W-1:0] mag_re_r;
+  logic        [         MAG_W-1:0] mag_im_r;
+  logic        [       2*MAG_W-1:0] square_re_r;
+  logic        [       2*MAG_W-1:0] square_im_r;
+  metric_t                          metric_r;
+  exp_t                             metric_exp_r;
 
-  metric_t                       best_r;
-  exp_t                          best_exp_r;
-  logic        [ALIGN_LAG_W-1:0] best_lag_r;
-  metric_t                       prev_r;
-  exp_t                          prev_exp_r;
-  metric_t                       minus_r;
-  exp_t                          minus_exp_r;
-  metric_t                       plus_r;
-  exp_t                          plus_exp_r;
-  logic                          want_plus_r;
+  metric_t                          best_r;
+  exp_t                             best_exp_r;
+  logic        [   ALIGN_LAG_W-1:0] best_lag_r;
+  metric_t                          prev_r;
+  exp_t                             prev_exp_r;
+  metric_t                          minus_r;
+  exp_t                             minus_exp_r;
+  metric_t                          plus_r;
+  exp_t                             plus_exp_r;
+  logic                             want_plus_r;
+
+  logic signed [        CORR_W-1:0] raw_re_r     [1:STAGES];
+  logic signed [        CORR_W-1:0] raw_im_r     [1:STAGES];
+  logic signed [        CORR_W-1:0] history_re_r [    SIDE];
+  logic signed [        CORR_W-1:0] history_im_r [    SIDE];
+  logic signed [        CORR_W-1:0] window_re_r  [    SPAN];
+  logic signed [        CORR_W-1:0] window_im_r  [    SPAN];
+  logic        [$clog2(SIDE+1)-1:0] want_after_r;
+  logic                             new_best;
+  logic                             keep_valid_r;
+  logic signed [        CORR_W-1:0] keep_re_r;
+  logic signed [        CORR_W-1:0] keep_im_r;
+  logic                             keep_best_r;
+  logic        [            SIDE:1] keep_slot_r;
 
   // exact compare of a 4^a against b 4^b, both normalized
   function automatic logic greater(metric_t a, exp_t a_exp, metric_t b, exp_t b_exp);
@@ -129,6 +147,16 @@ module crb_align_peak
     lag_r[1:STAGES] <= lag_r[0:STAGES-1];
   end
 
+  // exact sums beside the metric pipeline
+  always_ff @(posedge i_clk) begin
+    raw_re_r[1] <= shift_re_r[0];
+    raw_im_r[1] <= shift_im_r[0];
+    for (int k = 2; k <= STAGES; k++) begin
+      raw_re_r[k] <= raw_re_r[k-1];
+      raw_im_r[k] <= raw_im_r[k-1];
+    end
+  end
+
   // magnitudes
   always_ff @(posedge i_clk) begin
     abs_re_r <= magnitude_t'(shift_re_r[0][CORR_W-1] ? -shift_re_r[0] : shift_re_r[0]);
@@ -163,6 +191,8 @@ module crb_align_peak
   end
 
   // first largest lag and its neighbours
+  assign new_best = lag_r[STAGES] == '0 || greater(metric_r, metric_exp_r, best_r, best_exp_r);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_clear) begin
       want_plus_r <= 1'b0;
@@ -170,7 +200,7 @@ module crb_align_peak
     end else if (valid_r[STAGES]) begin
       prev_r     <= metric_r;
       prev_exp_r <= metric_exp_r;
-      if (lag_r[STAGES] == '0 || greater(metric_r, metric_exp_r, best_r, best_exp_r)) begin
+      if (new_best) begin
         best_r      <= metric_r;
         best_exp_r  <= metric_exp_r;
         best_lag_r  <= lag_r[STAGES];
@@ -185,6 +215,65 @@ module crb_align_peak
     end
   end
 
+  // exact sums of the SIDE lags on each side of the first largest
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_clear) begin
+      want_after_r <= '0;
+    end else if (valid_r[STAGES]) begin
+      if (new_best) begin
+        want_after_r <= ($clog2(SIDE + 1))'(SIDE);
+      end else if (want_after_r != '0) begin
+        want_after_r <= want_after_r - 1'b1;
+      end
+    end
+  end
+
+  // capture one clock after the compare, the decision registered
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      keep_valid_r <= 1'b0;
+    end else begin
+      keep_valid_r <= valid_r[STAGES];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    keep_re_r   <= raw_re_r[STAGES];
+    keep_im_r   <= raw_im_r[STAGES];
+    keep_best_r <= new_best;
+    for (int k = 1; k <= SIDE; k++) begin
+      keep_slot_r[k] <= want_after_r == ($clog2(SIDE + 1))'(SIDE + 1 - k);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (keep_valid_r) begin
+      for (int k = 0; k < SIDE - 1; k++) begin
+        history_re_r[k] <= history_re_r[k+1];
+        history_im_r[k] <= history_im_r[k+1];
+      end
+      history_re_r[SIDE-1] <= keep_re_r;
+      history_im_r[SIDE-1] <= keep_im_r;
+      if (keep_best_r) begin
+        for (int k = 0; k < SIDE; k++) begin
+          window_re_r[k] <= history_re_r[k];
+          window_im_r[k] <= history_im_r[k];
+        end
+        window_re_r[SIDE] <= keep_re_r;
+        window_im_r[SIDE] <= keep_im_r;
+      end else begin
+        for (int k = 1; k <= SIDE; k++) begin
+          if (keep_slot_r[k]) begin
+            window_re_r[SIDE+k] <= keep_re_r;
+            window_im_r[SIDE+k] <= keep_im_r;
+          end
+        end
+      end
+    end
+  end
+
+  assign o_sum_re    = window_re_r;
+  assign o_sum_im    = window_im_r;
   assign o_lag       = best_lag_r;
   assign o_metric[0] = minus_r;
   assign o_metric[1] = best_r;

@@ -1,8 +1,10 @@
 crb_capture_meas.sv
 crb_capture.sv
+crb_align_interp_pkg.sv
 crb_align_corr_lane.sv
 crb_align_corr.sv
 crb_align_peak.sv
+crb_align_refine.sv
 crb_align_fine.sv
 crb_align_farrow.sv
 crb_align_stream.sv
