@@ -909,9 +909,12 @@ void test_rf() {
   check(protocol_ok, "rf: observation gap drops tvalid for one clock, a beat not taken is held");
 }
 
-// error of the PA output against the DPD input after the best delay near 65 samples and a complex gain
-double nmse_db(const std::vector<Complex> &u, const std::vector<Complex> &y) {
+// Error of the PA output against the DPD input after the best delay and a complex gain. The delay is
+// searched in whole samples from 55 to 75 (whole_db) and then to 1/64 sample within one sample of the
+// best whole one, with the interpolator of the observation loop model.
+double nmse_db(const std::vector<Complex> &u, const std::vector<Complex> &y, double *whole_db, double *delay) {
   double best = 1e9;
+  int best_lag = 55;
   for (int lag = 55; lag <= 75; ++lag) {
     Complex cross(0, 0);
     double power = 0.0;
@@ -922,7 +925,34 @@ double nmse_db(const std::vector<Complex> &u, const std::vector<Complex> &y) {
     const Complex gain = cross / power;
     double error = 0.0;
     for (size_t n = 100; n + lag < y.size(); ++n) error += std::norm(y[n + lag] - gain * u[n]);
-    best = std::min(best, 10 * std::log10(error / (std::norm(gain) * power)));
+    const double value = 10 * std::log10(error / (std::norm(gain) * power));
+    if (value < best) {
+      best = value;
+      best_lag = lag;
+    }
+  }
+  *whole_db = best;
+
+  best = 1e9;
+  for (int step = -64; step <= 64; ++step) {
+    ObsLoop loop;
+    loop.configure(Complex(1, 0), best_lag + step / 64.0);
+    std::vector<Complex> shifted(u.size());
+    for (size_t n = 0; n < u.size(); ++n) shifted[n] = loop.step(u[n]);
+    Complex cross(0, 0);
+    double power = 0.0;
+    for (size_t n = 200; n < y.size(); ++n) {
+      cross += y[n] * std::conj(shifted[n]);
+      power += std::norm(shifted[n]);
+    }
+    const Complex gain = cross / power;
+    double error = 0.0;
+    for (size_t n = 200; n < y.size(); ++n) error += std::norm(y[n] - gain * shifted[n]);
+    const double value = 10 * std::log10(error / (std::norm(gain) * power));
+    if (value < best) {
+      best = value;
+      *delay = best_lag + step / 64.0;
+    }
   }
   return best;
 }
@@ -993,7 +1023,7 @@ void test_adapt_loop() {
   int64_t t = 0;
   int last_state = -1;
   std::vector<std::pair<int64_t, int>> states;
-  std::vector<double> error_db;
+  std::vector<double> error_db, whole_db, delays;
   std::vector<Complex> dpd_in, pa_out;
   int64_t record_from = 30000;
   int iterations = 0;
@@ -1023,7 +1053,12 @@ void test_adapt_loop() {
       dpd_in.clear();
       pa_out.clear();
     }
-    if (t == record_from + 8192) error_db.push_back(nmse_db(dpd_in, pa_out));
+    if (t == record_from + 8192) {
+      double whole = 0.0, delay = 0.0;
+      error_db.push_back(nmse_db(dpd_in, pa_out, &whole, &delay));
+      whole_db.push_back(whole);
+      delays.push_back(delay);
+    }
   }
   std::string trace;
   for (const auto &entry : states) trace += format("%lld:%d ", (long long)entry.first, entry.second);
@@ -1037,6 +1072,11 @@ void test_adapt_loop() {
                trace.substr(0, 300).c_str()));
   std::string figures;
   for (double value : error_db) figures += format("%.1f ", value);
+  figures += "(after the best whole-sample delay ";
+  for (double value : whole_db) figures += format("%.1f ", value);
+  figures += "dB; delays ";
+  for (double value : delays) figures += format("%.4f ", value);
+  figures += "samples)";
   double worst_after = -1e9;
   for (size_t n = 1; n < error_db.size(); ++n) worst_after = std::max(worst_after, error_db[n]);
   check(error_db.size() >= 4 && worst_after < error_db.front() - 5.0,

@@ -18,6 +18,9 @@ OCCUPIED_HZ = 98.28e6
 SEGMENT = 8192
 # the PA output follows the DPD input by about 65 samples
 MAX_LAG = 128
+# fractional delay search of the NMSE: interpolator taps and steps per sample
+FIR_TAPS = 32
+FRACTION_STEPS = 64
 
 ACLR_TARGET_DB = 48.0
 NMSE_TARGET_DB = -38.0
@@ -57,7 +60,7 @@ def aclr_db(signal):
 
 
 def nmse_db(reference, output):
-    """Error of the PA output against the DPD input after the best delay and complex gain."""
+    """Error of the PA output against the DPD input after the best whole-sample delay and complex gain."""
     length = len(reference) - MAX_LAG
     ref = reference[:length]
     best = None
@@ -70,15 +73,66 @@ def nmse_db(reference, output):
     return 10 * np.log10(best[0]), best[1]
 
 
+def delayed(signal, delay):
+    """The signal delayed by a delay of at least FIR_TAPS / 2 samples, with a Kaiser-windowed sinc of FIR_TAPS taps."""
+    whole = int(np.floor(delay))
+    t = np.arange(FIR_TAPS) - (FIR_TAPS // 2 - 1) - (delay - whole)
+    window = np.i0(8.0 * np.sqrt(np.clip(1.0 - (t / (FIR_TAPS / 2)) ** 2, 0.0, None))) / np.i0(8.0)
+    taps = np.sinc(t) * window * (np.abs(t) < FIR_TAPS / 2)
+    taps /= taps.sum()
+    out = np.zeros_like(signal)
+    shift = whole - (FIR_TAPS // 2 - 1)
+    filtered = np.convolve(signal, taps)[:len(signal)]
+    out[shift:] = filtered[:len(signal) - shift]
+    return out
+
+
+def fractional_nmse_db(reference, output, lag):
+    """Error after the best delay in steps of 1/64 sample within one sample of the whole-sample lag, and the
+    best complex gain, over the samples that every candidate delay covers."""
+    first, last = MAX_LAG + FIR_TAPS, len(output) - FIR_TAPS
+    seen = output[first:last]
+    best = None
+    for step in range(-FRACTION_STEPS, FRACTION_STEPS + 1):
+        delay = lag + step / FRACTION_STEPS
+        if delay < FIR_TAPS // 2:
+            continue
+        ref = delayed(reference, delay)[first:last]
+        gain = np.vdot(ref, seen) / np.vdot(ref, ref)
+        error = np.sum(np.abs(seen - gain * ref) ** 2) / np.sum(np.abs(gain * ref) ** 2)
+        if best is None or error < best[0]:
+            best = (error, delay)
+    return 10 * np.log10(best[0]), best[1]
+
+
+def self_check(work):
+    """The fractional search must find a known delay on its grid, applied by a phase shift in frequency to a
+    recorded input, exactly and with an error under -60 dB."""
+    paths = sorted(glob.glob(os.path.join(work, "chain*_iter*.bin")))
+    if not paths:
+        return False, "no recording for the self-check"
+    u, _, _ = load(paths[0])
+    delay = 65 + 19 / FRACTION_STEPS
+    spectrum = np.fft.fft(u) * np.exp(-2j * np.pi * np.fft.fftfreq(len(u)) * delay)
+    shifted = np.fft.ifft(spectrum) * (0.8 - 0.3j)
+    whole_db, lag = nmse_db(u, shifted)
+    frac_db, found = fractional_nmse_db(u, shifted, lag)
+    ok = abs(found - delay) < 0.5 / FRACTION_STEPS and frac_db <= -60.0
+    return ok, (f"self-check: a delay of {delay:.4f} samples applied by phase shift found at {found:.4f}, "
+                f"NMSE {frac_db:.2f} dB (whole-sample {whole_db:.2f} dB at {lag})")
+
+
 def measure(work):
     figures = {}
     for path in sorted(glob.glob(os.path.join(work, "chain*_iter*.bin"))):
         match = re.search(r"chain(\d+)_iter(\d+)\.bin$", path)
         chain, iteration = int(match.group(1)), int(match.group(2))
         u, x, y = load(path)
-        nmse, lag = nmse_db(u, y)
+        whole_db, lag = nmse_db(u, y)
+        nmse, delay = fractional_nmse_db(u, y, lag)
         figures.setdefault(chain, {})[iteration] = {
-            "aclr_db": float(aclr_db(y)), "nmse_db": float(nmse), "lag": int(lag),
+            "aclr_db": float(aclr_db(y)), "nmse_db": float(nmse), "delay": float(delay),
+            "whole_nmse_db": float(whole_db), "lag": int(lag),
             "pa_in_aclr_db": float(aclr_db(x)), "peak_in": float(np.max(np.abs(x)))}
     return figures
 
@@ -126,18 +180,23 @@ def main():
     if not figures:
         print("adapt-target: no recordings to judge")
         tb_ok = False
-    print(f"{'chain':>5s} {'iter':>4s} {'ACLR dB':>8s} {'NMSE dB':>8s} {'clocks':>8s} {'PA-in ACLR':>10s} {'peak in':>8s}")
+    print(f"{'chain':>5s} {'iter':>4s} {'ACLR dB':>8s} {'NMSE dB':>8s} {'delay':>8s} {'whole dB':>8s} {'lag':>4s} "
+          f"{'clocks':>8s} {'PA-in ACLR':>10s} {'peak in':>8s}")
     for chain in sorted(figures):
         for iteration in sorted(figures[chain]):
             f = figures[chain][iteration]
             cycles = clocks.get(chain, {}).get(iteration, "")
-            print(f"{chain:5d} {iteration:4d} {f['aclr_db']:8.2f} {f['nmse_db']:8.2f} {cycles!s:>8s} "
-                  f"{f['pa_in_aclr_db']:10.2f} {f['peak_in']:8.3f}")
+            print(f"{chain:5d} {iteration:4d} {f['aclr_db']:8.2f} {f['nmse_db']:8.2f} {f['delay']:8.4f} "
+                  f"{f['whole_nmse_db']:8.2f} {f['lag']:4d} {cycles!s:>8s} {f['pa_in_aclr_db']:10.2f} {f['peak_in']:8.3f}")
 
     def judge(ok, text):
         nonlocal passed, failed
         passed, failed = (passed + 1, failed) if ok else (passed, failed + 1)
         print(("PASS " if ok else "FAIL ") + text)
+
+    # the measurement itself, judged apart so that no listed miss covers it
+    check_ok, check_text = self_check(args.work)
+    print(("PASS " if check_ok else "FAIL ") + check_text)
 
     for chain in sorted(figures):
         runs = figures[chain]
@@ -151,7 +210,9 @@ def main():
         judge(last["aclr_db"] >= ACLR_TARGET_DB,
               f"chain {chain}: ACLR {last['aclr_db']:.2f} dB after {ITERATIONS} iterations (target >= {ACLR_TARGET_DB})")
         judge(last["nmse_db"] <= NMSE_TARGET_DB,
-              f"chain {chain}: NMSE {last['nmse_db']:.2f} dB after {ITERATIONS} iterations (target <= {NMSE_TARGET_DB})")
+              f"chain {chain}: NMSE {last['nmse_db']:.2f} dB after {ITERATIONS} iterations at a delay of "
+              f"{last['delay']:.4f} samples (target <= {NMSE_TARGET_DB}; {last['whole_nmse_db']:.2f} dB after the best "
+              f"whole-sample delay)")
         spans = clocks.get(chain, {})
         worst = max(spans.values()) if spans else None
         judge(len(spans) >= ITERATIONS and worst <= ITERATION_CLOCKS,
@@ -166,11 +227,12 @@ def main():
                 print(f"adapt-target: {failed} misses listed as a known issue ({TARGET_NAME})")
                 known, failed = failed, 0
 
-    # a testbench failure is never a listed miss
-    if tb_ok:
-        passed += 1
-    else:
-        failed += 1
+    # a testbench or self-check failure is never a listed miss
+    for ok in (tb_ok, check_ok):
+        if ok:
+            passed += 1
+        else:
+            failed += 1
 
     with open(os.path.join(args.work, "figures.json"), "w") as handle:
         json.dump({"figures": figures, "clocks": clocks}, handle, indent=1)
