@@ -194,6 +194,10 @@ module crb_align
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       read_r      <= READ_IDLE;
+      pass_r      <= '0;
+      word_r      <= '0;
+      step_r      <= '0;
+      skip_r      <= 1'b0;
       rd_en_r     <= 1'b0;
       rd_corr_r   <= 1'b0;
       rd_stream_r <= 1'b0;
@@ -500,6 +504,7 @@ module crb_align
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       pass_busy_r    <= 1'b0;
+      pair_word_r    <= '0;
       serial_valid_r <= 1'b0;
       hold_pending_r <= 1'b0;
     end else begin
@@ -604,6 +609,15 @@ module crb_align
   a_no_pass_overlap :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(est_busy_r && pass_busy_r))
   else $error("crb_align: pass during an estimation");
+
+  c_refine_skipped :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fine_done && refine_phase_r && refine_skip);
+
+  c_refine_limit :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fine_done && refine_phase_r && !refine_skip && u_fine.limit_r && !u_fine.flat_r);
+
+  c_refine_hollow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) fine_done && refine_phase_r && !refine_skip && u_fine.flat_r);
   // verilog_format: on
 `endif
 

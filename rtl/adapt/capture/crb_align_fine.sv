@@ -87,6 +87,7 @@ module crb_align_fine
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       state_r <= IDLE;
+      step_r  <= '0;
       done_r  <= 1'b0;
     end else begin
       done_r <= 1'b0;

@@ -232,18 +232,20 @@ module crb_align_peak
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       keep_valid_r <= 1'b0;
+      keep_best_r  <= 1'b0;
+      keep_slot_r  <= '0;
     end else begin
       keep_valid_r <= valid_r[STAGES];
+      keep_best_r  <= new_best;
+      for (int k = 1; k <= SIDE; k++) begin
+        keep_slot_r[k] <= want_after_r == ($clog2(SIDE + 1))'(SIDE + 1 - k);
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    keep_re_r   <= raw_re_r[STAGES];
-    keep_im_r   <= raw_im_r[STAGES];
-    keep_best_r <= new_best;
-    for (int k = 1; k <= SIDE; k++) begin
-      keep_slot_r[k] <= want_after_r == ($clog2(SIDE + 1))'(SIDE + 1 - k);
-    end
+    keep_re_r <= raw_re_r[STAGES];
+    keep_im_r <= raw_im_r[STAGES];
   end
 
   always_ff @(posedge i_clk) begin

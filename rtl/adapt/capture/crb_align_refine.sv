@@ -148,7 +148,7 @@ module crb_align_refine
 
   // common shift, one kept sum per clock
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (!i_rst_n || i_start) begin
       norm_index_r <= '0;
     end else if (norm_issue) begin
       norm_index_r <= norm_index_r + 1'b1;
@@ -161,7 +161,6 @@ module crb_align_refine
       norm_im_r    <= i_sum_im[norm_index_r];
       norm_first_r <= norm_index_r == '0;
     end
-    norm_valid_r <= norm_issue;
     if (norm_valid_r) begin
       norm_or_r <= (norm_first_r ? '0 : norm_or_r) |
           magnitude_t'(norm_re_r[CORR_W-1] ? -norm_re_r : norm_re_r) |
@@ -176,7 +175,7 @@ module crb_align_refine
 
   // tap sums, one tap of one point per clock
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (!i_rst_n || i_start) begin
       mac_point_r <= '0;
       mac_tap_r   <= '0;
     end else if (mac_issue) begin
@@ -212,6 +211,14 @@ module crb_align_refine
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
+      norm_valid_r <= 1'b0;
+    end else begin
+      norm_valid_r <= norm_issue;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
       mac_valid_r <= '0;
     end else begin
       mac_valid_r <= {mac_valid_r[2:1], mac_issue};
@@ -239,7 +246,7 @@ module crb_align_refine
 
   // truncated squared magnitude of each point, as for a lag
   always_ff @(posedge i_clk) begin
-    if (i_start) begin
+    if (!i_rst_n || i_start) begin
       mag_point_r <= '0;
     end else if (mag_issue) begin
       mag_point_r <= mag_point_r + 1'b1;
