@@ -218,6 +218,13 @@ engine requested and the actuator has not yet performed. Ownership returns to
 software once the engine has stopped writing and has withdrawn its request,
 and a status bit shows it.
 
+A swap takes the branch delays of the side that requested it. The chain
+records, with every request that makes a swap pending, whether
+``o_lut_own[c]`` is high, and the swap beat then takes ``o_lut_tap[c]`` if it
+was and CRB_CH_DPD_TAP otherwise. A software swap that is still pending when
+ENABLE[c] is set therefore completes with the software delays, as the
+interface chapter requires of a pending swap.
+
 The handshake runs per chain on the register bit ENABLE[c] of CRB_ADAPT_ENABLE
 and the bit RESET of CRB_ADAPT_CTRL. The engine holds chain ``c`` while
 ENABLE[c] is set and RESET is clear. For a register write applied in clock a
@@ -242,7 +249,7 @@ the timing is as follows.
 
 A request is outstanding from the clock of ``o_swap_req[c]`` until the clock
 before ``i_swap_done[c]``. A swap done in the clock of the withdrawal has taken
-place, so no withdrawal is sent for it. ``o_swap_req[c]`` and ``o_lut_wr`` for
+place, and the withdrawal then has no effect. ``o_swap_req[c]`` and ``o_lut_wr`` for
 chain ``c`` occur only while ``o_lut_own[c]`` is high. An ENABLE[c] that is set
 again while its release runs takes effect after the release, so
 ``o_lut_own[c]`` is low for at least one clock. ``o_lut_tap[c]`` is loaded
@@ -422,7 +429,8 @@ CRB_ADAPT_STATUS.BUFFERS) in exactly these clocks:
   checks decide,
 * every clock of ALIGN and ACCUM,
 * the check clocks after the alignment and after the accumulation, and
-* every clock of DRAIN in which the capture engine is not busy.
+* every clock of DRAIN in which the capture engine is not busy, outside
+  capture-only mode.
 
 The buffers are free again from the clock of the solver start pulse, and from
 END after a check that rejects. The capture engine refuses memory port
@@ -1148,8 +1156,16 @@ Concurrent requests
        the capture, rho and solver settings held in the clock before its
        start pulse. A check uses the thresholds of its check clock.
    * - ENABLE[c] cleared and a swap done of chain c in one clock
-     - The swap stands, the iteration counts as done, and no withdrawal is
-       sent.
+     - The swap stands and the iteration counts as done. A withdrawal sent
+       in the same clock has no effect.
+   * - RESET set and the end of an iteration (END in clock a + 1)
+     - Nothing counts. No interrupt is set, LAST_RESULT and LAST_CLOCKS keep
+       their values, no counter counts, and a capture-only capture is not
+       held. Figures written at the end of the check clock stay written.
+   * - RESET set and a swap done of the engine's request in clocks a + 1
+       to b
+     - The swap stands and is not counted, as nothing counts during the
+       reset.
    * - ENABLE[c] cleared and set again before ownership has returned
      - The release completes first, then ownership returns.
    * - ENABLE[c] cleared, RESET set or chain reset, and a synthesizer write

@@ -50,8 +50,9 @@ Ports
    * - ``i_tap[b]``
      - in
      - ``crb_dpd_tap_t``
-     - shadow branch delays (``mem_delay`` m, ``lag`` l), from CRB_CH_DPD_TAP
-       or, while the engine owns the bank, from the engine
+     - shadow branch delays (``mem_delay`` m, ``lag`` l), from the engine
+       for a swap that the engine requested and from CRB_CH_DPD_TAP for one
+       that software requested
    * - ``o_tap_active[b]``
      - out
      - ``crb_dpd_tap_t``

@@ -1300,8 +1300,11 @@ gives. While the engine owns the bank, writes to CRB_CH_SWAP and
 CRB_CH_DPD_TAP answer ``o_pslverr`` and every AXI read or write of the
 chain's LUT region answers SLVERR. Ownership is decided in the apply clock of
 an APB write and in the clock in which an AXI beat reaches the predistorter.
-CRB_CH_DPD_TAP keeps the software set while the engine owns the bank, and it
-is used again from the first swap after ownership returns to software.
+CRB_CH_DPD_TAP keeps the software set while the engine owns the bank. A swap
+takes the branch delays of the side whose request made it pending, so a
+software swap still pending when the engine takes the bank completes with
+CRB_CH_DPD_TAP, and software delays are used again from the first swap that
+software requests after ownership returns.
 
 Reset
 -----

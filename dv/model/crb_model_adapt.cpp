@@ -418,7 +418,7 @@ bool AdaptEngineModel::buffers_owned() const {
   switch (state_) {
     case SeqState::ALIGN:
     case SeqState::ACCUM: return true;
-    case SeqState::DRAIN: return !cap_busy_;
+    case SeqState::DRAIN: return !cap_busy_ && !capture_only_;
     case SeqState::CHECK:
       return (check_ == CheckKind::CAPTURE && !capture_only_) || check_ == CheckKind::ALIGN ||
              check_ == CheckKind::ACCUM;

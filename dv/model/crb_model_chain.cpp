@@ -117,6 +117,7 @@ public:
   void reset() { unit_.reset(); }
   void set_bypass(bool bypass) { bypass_ = bypass; }
   void set_tap(int, const DpdTap &) {}
+  bool swap_pending() const { return false; }
   void set_swap_req(bool) {}
   void set_swap_withdraw(bool) {}
   void set_lut_own(bool) {}
@@ -203,6 +204,7 @@ struct ChainUnits {
   DpdActuatorModel dpd;
   OutCondModel oc;
   DacPortModel dac;
+  bool engine_swap = false;
 
   ChainUnits(int carriers, int stages, int generators, int branches)
       : duc(carriers), dpd(branches) {
@@ -236,6 +238,7 @@ void ChainModel::reset() {
   u.dac.set_reset(true);
   u.dac.step(Beat{});
   u.dac.set_reset(false);
+  u.engine_swap = false;
   status_ = ChainStatus{};
   ports_ = ChainPorts{};
 }
@@ -296,10 +299,13 @@ void ChainModel::apply_control(const ChainControl &control) {
     stage.set_plan(control.plan_inflight, control.plan_lock);
   }
 
-  // the engine supplies the branch delays while it owns the bank
+  // A swap takes the branch delays of the side that requested it, so the ownership level is
+  // recorded with every request that makes a swap pending.
+  const bool request = control.swap_req || control.engine_swap_req;
+  if (request && !control.swap_withdraw && !u.dpd.swap_pending()) u.engine_swap = control.lut_own;
   u.dpd.set_flush(control.flush);
   u.dpd.set_bypass(control.dpd_bypass || control.prot_bypass);
-  for (int b = 0; b < num_branches_; ++b) u.dpd.set_tap(b, control.lut_own ? control.engine_tap[b] : control.dpd_tap[b]);
+  for (int b = 0; b < num_branches_; ++b) u.dpd.set_tap(b, u.engine_swap ? control.engine_tap[b] : control.dpd_tap[b]);
   u.dpd.set_swap_req(control.swap_req || control.engine_swap_req);
   u.dpd.set_swap_withdraw(control.swap_withdraw);
   u.dpd.set_lut_own(control.lut_own);

@@ -834,6 +834,89 @@ TestRegistrar align_gains("align_gains", 800000, [](Env &env) {
   env.check(failures == 0, format("%d checks failed", failures));
 });
 
+// a capture-only capture whose chain is reset during the capture: the engine drains without owning the
+// buffers, so the memory port is served from the end of the capture on
+TestRegistrar drain_readback("drain_readback", 600000, [](Env &env) {
+  traffic(env, 0.25);
+  const int c = CHAINS - 1;
+  env.apb_write_ok(ADAPT_CTRL, MODE_CAPTURE);
+  for (int round = 0; round < 2; round++) {
+    env.apb_write_ok(ADAPT_START, 1u | uint32_t(c) << 4);
+    wait_state(env, SeqState::CAPTURE, 20000, "the capture");
+    const uint64_t capture = env.cycle();
+    env.run(1000);
+    env.apb_write_ok(CRB_CTRL, 1u << c);
+    env.run(100);
+    env.apb_write_ok(CRB_CTRL, 0);
+    wait_state(env, SeqState::DRAIN, 100, "the drain after the chain reset");
+
+    // one burst from 120 clocks before the end of the capture (busy until T0 + 8,196) to after it
+    env.run(capture + 8196 - 120 - 40 * uint64_t(round) - env.cycle());
+    auto burst = env.axi_read(round ? CRB_MEM_OBS_CAPTURE_BASE : CRB_MEM_TX_CAPTURE_BASE, 256);
+    int refused = 0, served = 0;
+    for (int r : burst->resp) (r == crb::AXI_SLVERR ? refused : served)++;
+    std::printf("round %d: %d beats refused, %d served\n", round, refused, served);
+    env.check(burst->resp.front() == crb::AXI_SLVERR && burst->resp.back() == crb::AXI_OKAY,
+              "the burst does not run from the busy capture into the drained engine");
+    wait_state(env, SeqState::IDLE, 1000, "IDLE after the drain");
+    env.apb_read(ADAPT_STATUS);
+  }
+});
+
+// CTRL.RESET applied from three clocks before the check clock of a capture-only capture to two after
+// it. An END in a clock of the reset counts nothing, raises no interrupt and holds no capture.
+TestRegistrar reset_capture_end("reset_capture_end", 1500000, [](Env &env) {
+  traffic(env, 0.25);
+  env.apb_write_ok(ADAPT_CTRL, MODE_CAPTURE);
+  env.apb_write_ok(ADAPT_IRQ_ENABLE, 0xf);
+  auto timed_write = [&](uint16_t addr, uint32_t data) {
+    auto op = std::make_shared<ApbOp>();
+    op->write = true;
+    op->addr = addr;
+    op->wdata = data;
+    env.apb_queue(op);
+    env.wait_until([&] { return op->done; }, 100, "a register write");
+    return op;
+  };
+
+  // clocks from queueing a write to its apply clock, and from START to END of a held capture
+  const uint64_t queued = env.cycle();
+  const uint64_t lag = timed_write(ADAPT_HOLDOFF, 1600)->apply_clock - queued;
+  const uint64_t start = timed_write(ADAPT_START, 1u)->apply_clock;
+  wait_state(env, SeqState::END, 40000, "the end of the capture");
+  const uint64_t span = env.cycle() - start;
+  wait_state(env, SeqState::HOLD, 10, "HOLD");
+  env.apb_write_ok(ADAPT_START, 0x100);
+  env.apb_write_ok(ADAPT_IRQ_STATUS, 0xf);
+
+  for (int offset = -3; offset <= 2; offset++) {
+    const uint32_t result_before = env.apb_read(ADAPT_LAST_RESULT);
+    const int c = (int(result_before & 3u) + 1) % CHAINS;
+    const uint64_t go = timed_write(ADAPT_START, 1u | uint32_t(c) << 4)->apply_clock;
+    const uint64_t apply = go + span - 1 + uint64_t(int64_t(offset));
+    env.run(apply - lag - env.cycle());
+    const uint64_t applied = timed_write(ADAPT_CTRL, MODE_CAPTURE | ADAPT_RESET)->apply_clock;
+    env.run(20);
+    env.apb_write_ok(ADAPT_CTRL, MODE_CAPTURE);
+    env.run(4);
+    const uint32_t status = env.apb_read(ADAPT_STATUS);
+    const uint32_t irq = env.apb_read(ADAPT_IRQ_STATUS);
+    const uint32_t result = env.apb_read(ADAPT_LAST_RESULT);
+    env.apb_read(ADAPT_LAST_CAPTURE);
+    const bool counted = applied >= go + span;
+    std::printf("offset %+d: RESET applied %lld clocks after the END clock, IRQ_STATUS %x, LAST_RESULT %08x\n", offset,
+                (long long)(int64_t(applied) - int64_t(go + span)), irq, result);
+    env.check((status & 0xfu) == 0, format("offset %d: STATE %u after the reset, expected IDLE", offset, status & 0xfu));
+    if (counted)
+      env.check((irq & 8u) && result == uint32_t(c),
+                format("offset %d: a capture that ended before the reset was not counted", offset));
+    else
+      env.check(!(irq & 8u) && result == result_before,
+                format("offset %d: a capture that ended in the reset was counted", offset));
+    env.apb_write_ok(ADAPT_IRQ_STATUS, 0xf);
+  }
+});
+
 namespace {
 
 std::vector<uint32_t> read_words(Env &env, const std::string &path, bool hex) {
@@ -969,6 +1052,11 @@ TestRegistrar adapt_target("adapt_target", 6000000, [](Env &env) {
     }
     if (iteration[c] >= 5) continue;
     iteration[c]++;
+    const uint32_t align = env.apb_read(ADAPT_LAST_ALIGN);
+    const auto &engine = env.model().engine();
+    const double twin = crb::AdaptFloatModel::align(engine.tx_buffer(), engine.obs_buffer()).lag;
+    std::printf("ALIGN chain=%d iteration=%d lag=%u frac=%u twin=%.4f\n", c, iteration[c], align & 0xffu,
+                (align >> 8) & 0x3fu, twin);
     std::printf("ITERATION chain=%d iteration=%d clocks=%u\n", c, iteration[c], clocks);
     std::fflush(stdout);
     recording[c] = 0;

@@ -101,6 +101,7 @@ module crb_tx_chain
   crb_mem_rsp_t stage_rsp      [  NUM_STAGES];
 
   crb_dpd_tap_t dpd_tap        [NUM_BRANCHES];
+  logic         tap_engine_r;
   logic         dpd_bypass;
 
   // upconverter
@@ -176,10 +177,18 @@ module crb_tx_chain
   assign o_pulse_bank = stage_bank[0];
   assign o_plan_done  = stage_plan_done[NUM_STAGES-1];
 
-  // predistortion, delays from the engine while it owns the bank
+  // predistortion, delays of the side whose request made the swap pending
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tap_engine_r <= 1'b0;
+    end else if (i_swap_req && !o_swap_pending) begin
+      tap_engine_r <= i_lut_own;
+    end
+  end
+
   always_comb begin
     for (int b = 0; b < NUM_BRANCHES; b++) begin
-      dpd_tap[b] = i_lut_own ? i_lut_tap[b] : i_dpd_tap[b];
+      dpd_tap[b] = tap_engine_r ? i_lut_tap[b] : i_dpd_tap[b];
     end
   end
 
@@ -236,5 +245,15 @@ module crb_tx_chain
   assign o_cfr_in  = duc_stream;
   assign o_dpd_in  = cfr_stream[NUM_STAGES];
   assign o_dpd_out = dpd_stream;
+
+`ifndef SYNTHESIS
+  // verilog_format: off
+  // the engine withdraws its request before it lets the bank go
+  a_engine_swap_owned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_swap_pending && tap_engine_r |-> i_lut_own)
+  else $error("crb_tx_chain: engine swap pending without the bank");
+  // verilog_format: on
+`endif
 
 endmodule

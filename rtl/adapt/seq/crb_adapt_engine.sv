@@ -360,6 +360,14 @@ module crb_adapt_engine
   a_ready_follows_reset :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_obs_tready == $past(unit_rst_n))
   else $error("crb_adapt_engine: observation ready does not follow the engine reset");
+
+  // adaptation reset alone, with a unit running
+  c_reset_in_iteration :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(reset_bit) && (seq_state != SEQ_IDLE));
+
+  c_reset_unit_busy :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    $rose(reset_bit) && (cap_busy || align_busy || accum_busy || solver_busy || synth_busy));
   // verilog_format: on
 `endif
 

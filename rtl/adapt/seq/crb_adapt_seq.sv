@@ -534,7 +534,8 @@ module crb_adapt_seq
     o_obs_drive = drive;
     o_chain = chain_r;
     o_state = state_r;
-    o_buffers   = (state_r inside {SEQ_ALIGN, SEQ_ACCUM}) || ((state_r == SEQ_DRAIN) && !i_cap_busy)
+    o_buffers   = (state_r inside {SEQ_ALIGN, SEQ_ACCUM})
+        || ((state_r == SEQ_DRAIN) && !i_cap_busy && !capture_only_r)
         || ((state_r == SEQ_CHECK) && (step_r inside {STEP_ALIGN, STEP_ACCUM}))
         || ((state_r == SEQ_CHECK) && (step_r == STEP_CAPTURE) && !capture_only_r);
 
@@ -583,6 +584,73 @@ module crb_adapt_seq
   a_start_idle_only :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == SEQ_IDLE)
   else $error("crb_adapt_seq: start pulse outside IDLE");
+
+  // rejections
+  c_reject_uplink :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_END) && rejected_r && (reason_r == REASON_UPLINK));
+
+  c_reject_switch :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_END) && rejected_r && (reason_r == REASON_SWITCH));
+
+  c_reject_gap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_END) && rejected_r && (reason_r == REASON_GAP));
+
+  c_reject_clip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_END) && rejected_r && (reason_r == REASON_CLIP));
+
+  c_reject_low_power :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_END) && rejected_r && (reason_r == REASON_LOW_POWER));
+
+  c_reject_low_peak :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_END) && rejected_r && (reason_r == REASON_LOW_PEAK));
+
+  c_reject_gate :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_END) && rejected_r && (reason_r == REASON_GATE));
+
+  c_reject_align :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_END) && rejected_r && (reason_r == REASON_ALIGN));
+
+  c_reject_ill :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_END) && rejected_r && (reason_r == REASON_ILL));
+
+  c_reject_overflow :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_END) && rejected_r && (reason_r == REASON_OVERFLOW));
+
+  // the two waits before a capture
+  c_switch_in_holdoff :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r inside {SEQ_SETTLE, SEQ_LEAD_IN}) && switch_moved);
+
+  c_lead_in_timeout :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_LEAD_IN) && !i_cfg.check_off && !(dl && (run_r >= lead_in_r)) && (count_r == TIMEOUT));
+
+  // unchecked captures and aborts
+  c_zero_set_solved :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_CHECK) && (step_r == STEP_SOLVE) && zero_set);
+
+  c_synth_waits_swap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == SEQ_SYNTH_WAIT) && swap_pending);
+
+  c_abort_in_synth :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && (state_r == SEQ_SYNTH));
+
+  c_abort_swap_pending :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && (state_r == SEQ_SWAP) && !swap_done);
+
+  c_chain_reset_in_iteration :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) abort && i_chain_flush[chain_r]);
   // verilog_format: on
 `endif
 

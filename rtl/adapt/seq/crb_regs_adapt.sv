@@ -84,6 +84,7 @@ module crb_regs_adapt
   logic                                                 check_off_r;
   logic                                                 obs_override_r;
   logic                                                 reset_r;
+  crb_seq_event_t                                       seen_event;
   logic                                                 enable_r        [NUM_CHAINS];
   logic           [  CAP_HOLDOFF_W-1:0]                 holdoff_r;
   logic           [  CAP_LEAD_IN_W-1:0]                 lead_in_r;
@@ -314,13 +315,16 @@ module crb_regs_adapt
     end
   end
 
+  // events of the sequencer, none while the engine is in reset
+  assign seen_event = reset_r ? '0 : i_event;
+
   // interrupts
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_DONE] = i_event.finish && i_event.swapped;
-    irq_set[IRQ_REJECT] = i_event.finish && i_event.rejected;
-    irq_set[IRQ_ILL] = i_event.finish && i_event.rejected && (i_event.reason == REASON_ILL);
-    irq_set[IRQ_CAPTURED] = i_event.finish && i_event.captured;
+    irq_set[IRQ_DONE] = seen_event.finish && seen_event.swapped;
+    irq_set[IRQ_REJECT] = seen_event.finish && seen_event.rejected;
+    irq_set[IRQ_ILL] = seen_event.finish && seen_event.rejected && (seen_event.reason == REASON_ILL);
+    irq_set[IRQ_CAPTURED] = seen_event.finish && seen_event.captured;
   end
 
   always_ff @(posedge i_clk) begin
@@ -344,13 +348,19 @@ module crb_regs_adapt
     if (!i_rst_n) begin
       last_r <= '0;
     end else begin
-      if (i_event.finish) begin
+      if (seen_event.finish) begin
         last_r[0] <= {
-          20'd0, i_event.reason, 2'd0, i_event.rejected, i_event.swapped, 2'd0, i_event.chain
+          20'd0,
+          seen_event.reason,
+          2'd0,
+          seen_event.rejected,
+          seen_event.swapped,
+          2'd0,
+          seen_event.chain
         };
-        if (i_event.swapped) last_r[11] <= i_event.clocks;
+        if (seen_event.swapped) last_r[11] <= seen_event.clocks;
       end
-      if (i_event.capture_figures) begin
+      if (seen_event.capture_figures) begin
         last_r[1] <= {
           12'd0,
           i_meas.gate_closed,
@@ -364,7 +374,7 @@ module crb_regs_adapt
         last_r[3] <= i_meas.obs_power;
         last_r[4] <= i_meas.obs_peak;
       end
-      if (i_event.align_figures) begin
+      if (seen_event.align_figures) begin
         last_r[5] <= {
           13'd0,
           i_align.lag_edge,
@@ -378,10 +388,10 @@ module crb_regs_adapt
         last_r[7] <= APB_DATA_W'(i_align.gain_inv.q);
         last_r[8] <= APB_DATA_W'(i_align.v_peak);
       end
-      if (i_event.solve_figures) begin
-        last_r[9] <= {28'd0, i_event.zero_set, i_ill.no_signal, i_ill.no_cross, i_ill.pivot};
+      if (seen_event.solve_figures) begin
+        last_r[9] <= {28'd0, seen_event.zero_set, i_ill.no_signal, i_ill.no_cross, i_ill.pivot};
       end
-      if (i_event.synth_figures) last_r[10] <= APB_DATA_W'(i_sat_count);
+      if (seen_event.synth_figures) last_r[10] <= APB_DATA_W'(i_sat_count);
     end
   end
 
@@ -391,10 +401,10 @@ module crb_regs_adapt
       logic increment;
 
       if (n == 0) begin : g_done
-        assign increment = i_event.finish && i_event.swapped && (32'(i_event.chain) == c);
+        assign increment = seen_event.finish && seen_event.swapped && (32'(seen_event.chain) == c);
       end else begin : g_reject
-        assign increment = i_event.finish && i_event.rejected && (32'(i_event.chain) == c)
-                         && (32'(i_event.reason) == n - 1);
+        assign increment = seen_event.finish && seen_event.rejected && (32'(seen_event.chain) == c)
+                         && (32'(seen_event.reason) == n - 1);
       end
 
       crb_sat_counter #(
