@@ -36,6 +36,15 @@ UNITS = {
     "stats": (["rtl/stats/*.sv"], "stats-test"),
 }
 
+# constant tables written by the generators in dv/scripts, not hand-written logic
+GENERATED = {
+    "rtl/adapt/capture/crb_align_interp_pkg.sv",
+    "rtl/adapt/solver/crb_solver_table_pkg.sv",
+    "rtl/duc/crb_duc_coef_pkg.sv",
+    "rtl/oc/crb_oc_table_pkg.sv",
+    "rtl/pkg/crb_rsqrt_seed_pkg.sv",
+}
+
 # fixed operator list: name, pattern, replacement (first match on the line only)
 OPERATORS = [
     ("eq-to-ne", r"==", "!="),
@@ -162,6 +171,8 @@ def main():
         for pattern in globs:
             for path in sorted(ROOT.glob(pattern)):
                 relative = path.relative_to(ROOT).as_posix()
+                if relative in GENERATED:
+                    continue
                 for number, text in candidate_lines(path):
                     if (relative, str(number)) in taken or not applicable(text):
                         continue
