@@ -14,8 +14,22 @@ PYTHON ?= python3
 export TMPDIR := /tmp
 
 RESULTS := $(BUILD)/results
+COVERAGE ?= 1
 
-.PHONY: all lint lint-verilator lint-slang elab test tables-check formal mutants synth clean
+# one C++ file per Verilator split, so that a change recompiles only the files it touches, and -O2
+# for the code that runs every clock only
+VERILATOR_CXX := --output-groups 0 -MAKEFLAGS "OPT_FAST=-O2 OPT_SLOW=-O0 OPT_GLOBAL=-O2"
+
+# paths are hashed relative to the tree, so the mutant copies hit the objects of the tree's own builds
+ifneq ($(shell command -v ccache),)
+export OBJCACHE := ccache
+export CCACHE_DIR ?= $(abspath $(BUILD))/ccache
+export CCACHE_BASEDIR := $(CURDIR)
+export CCACHE_NOHASHDIR := 1
+export CCACHE_SLOPPINESS := pch_defines,time_macros
+endif
+
+.PHONY: all lint lint-verilator lint-slang elab test tables-check formal mutants synth pnr clean
 
 all: lint elab test
 
@@ -46,32 +60,40 @@ include dv/unit/solver/solver.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
-# every suite writes one "N passed, N failed" line into its results file; suites that share a
-# build run one after the other in a group, and the groups run side by side
-TEST_GROUPS := duc-tables-check,tables-check,model-test,dpd-unit,oc-unit cfr-unit,cfr-target,cfr-bound \
-  tb-test,duc-spectrum,stats-test tb-smoke,stats-smoke tb-throughput adapt-target accum-unit,solver-unit
+# every suite writes one "N passed, N failed" line into its results file; suites that share a build
+# run one after the other in a group, and at most $(JOBS) groups run at a time, the longest first, so
+# that no run is starved into its wall-clock limit on a small machine
+TEST_GROUPS := adapt-target tb-throughput tb-smoke,stats-smoke tb-test,stats-test,duc-spectrum \
+  cfr-unit,cfr-target,cfr-bound accum-unit,solver-unit duc-tables-check,tables-check,model-test,dpd-unit,oc-unit
 comma := ,
 TEST_SUITES := $(subst $(comma), ,$(TEST_GROUPS))
 
+# the suites that coverage reads get their own data folder
+test-group-%:
+	for suite in $(subst $(comma), ,$*); do \
+	  coverage=; \
+	  case " $(COV_SUITES) " in *" $$suite "*) coverage=$(abspath $(RESULTS))/coverage/$$suite; mkdir -p $$coverage;; esac; \
+	  TIMEFORMAT="%0R s wall, %0U s user, %0S s system"; \
+	  { time env $${coverage:+CRB_COVERAGE_DIR=$$coverage} $(MAKE) --no-print-directory $$suite TB_PREBUILT=1 \
+	    RESULT_FILE=$(abspath $(RESULTS))/$$suite.txt > $(RESULTS)/$$suite.log 2>&1 \
+	    || echo "$$suite: exit status $$?" >> $(RESULTS)/$$suite.log; } 2> $(RESULTS)/$$suite.time; \
+	done
+
+# Verilator's own make joins the job server of the build step, so the two top-level builds share
+# $(JOBS) compile jobs
 test:
 	rm -rf $(RESULTS)
 	mkdir -p $(RESULTS)
-	$(MAKE) --no-print-directory -j2 tb-build-reduced tb-build-shipped > $(RESULTS)/tb-build.log 2>&1 \
+	$(MAKE) --no-print-directory -j$(JOBS) tb-build-reduced tb-build-shipped > $(RESULTS)/tb-build.log 2>&1 \
 	  || { tail -40 $(RESULTS)/tb-build.log; echo "tb-build: exit status 1" >> $(RESULTS)/tb-build.log; }
-	for group in $(TEST_GROUPS); do \
-	  ( for suite in $${group//,/ }; do \
-	      $(MAKE) --no-print-directory $$suite TB_PREBUILT=1 RESULT_FILE=$(abspath $(RESULTS))/$$suite.txt > $(RESULTS)/$$suite.log 2>&1 \
-	        || echo "$$suite: exit status $$?" >> $(RESULTS)/$$suite.log; \
-	    done ) & \
-	done; \
-	wait
+	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-group-,$(TEST_GROUPS))
 	status=0; \
 	for suite in $(TEST_SUITES); do \
 	  echo "==== $$suite"; cat $(RESULTS)/$$suite.log; \
 	  if grep -q "^$$suite: exit status" $(RESULTS)/$$suite.log; then status=1; fi; \
 	  if [ ! -s $(RESULTS)/$$suite.txt ]; then echo "$$suite: no result line"; echo "0 passed, 1 failed" > $(RESULTS)/$$suite.txt; status=1; fi; \
 	done; \
-	for suite in $(TEST_SUITES); do printf '%-18s %s\n' $$suite "$$(cat $(RESULTS)/$$suite.txt)"; done; \
+	for suite in $(TEST_SUITES); do printf '%-18s %-28s %s\n' $$suite "$$(cat $(RESULTS)/$$suite.txt)" "$$(cat $(RESULTS)/$$suite.time)"; done; \
 	cat $(RESULTS)/*.txt | awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } END { printf "test: %d passed, %d failed\n", p, f; exit (f > 0) }' || status=1; \
 	exit $$status
 
@@ -106,11 +128,16 @@ formal:
 # deliberate one-line faults from the mutant table, each run on a copy of the tree
 mutants:
 	mkdir -p $(BUILD)/mutants
-	$(PYTHON) dv/mutants/run_mutants.py --work $(abspath $(BUILD))/mutants --result-file $(abspath $(BUILD))/mutants/summary.txt
+	$(PYTHON) dv/mutants/run_mutants.py --work $(abspath $(BUILD))/mutants $(if $(CCACHE_DIR),--cache $(CCACHE_DIR)) \
+	  --result-file $(abspath $(BUILD))/mutants/summary.txt
 
 # unit synthesis and timing, outside CI
 synth:
 	$(MAKE) -C syn -j2 synth BUILD=$(abspath $(BUILD))/syn
+
+# layout of single units, outside CI
+pnr:
+	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/syn
 
 clean:
 	rm -rf $(BUILD)

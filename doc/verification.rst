@@ -148,6 +148,284 @@ Test plan
      - see Statistics and protection at the top level
      - passing
 
+Cover points
+~~~~~~~~~~~~
+
+Each situation below is a ``cover property`` in the module where it is visible, and ``make coverage`` fails when one is never reached. The last column names tests that reached it in the run given under Coverage. The 32-bit counters have no cover point, because no simulation reaches 2^32 events. The saturation of ``crb_sat_counter`` at its shipped width is proved by ``make formal-counter``, and that of the sequencer's iteration clock count is not checked.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 16 40 20
+
+   * - Cover point
+     - Module
+     - Situation
+     - Reached by
+   * - ``c_plan_armed_mid_symbol``
+     - ``crb_duc``
+     - a carrier plan armed between strobes waits through a slot that carries no strobe
+     - top: prot_burst_end, prot_power, prot_ratio
+   * - ``c_plan_taken``
+     - ``crb_duc``
+     - an armed plan is taken at a strobe
+     - top: prot_burst_end, prot_power, prot_ratio
+   * - ``c_plan_write_refused``
+     - ``crb_regs_chain``
+     - a plan register write while the plan is locked
+     - top: plan_lock, reg_access
+   * - ``c_chain_reset_plan_armed``
+     - ``crb_regs_chain``
+     - a chain reset with a plan armed
+     - top: chain_reset_plan, duc_random
+   * - ``c_chain_reset_plan_inflight``
+     - ``crb_regs_chain``
+     - a chain reset with a plan in flight
+     - top: chain_reset_plan, duc_random
+   * - ``c_swap_write_refused``
+     - ``crb_regs_chain``
+     - a swap or branch delay write while a swap is pending
+     - top: reg_access, reg_random
+   * - ``c_cluster_drop``
+     - ``crb_cfr_cancel``
+     - a peak arrives with every pulse generator of the stage busy and is dropped
+     - unit: CFR, top: stats_ccdf, stats_peaks, stats_resets
+   * - ``c_alloc_while_draining``
+     - ``crb_cfr_cancel``
+     - a peak is given to a generator of the new pulse bank while generators of the old bank still play
+     - unit: CFR, top: stats_peaks, smoke_changes, soak_random
+   * - ``c_flush_completes_flip``
+     - ``crb_cfr_cancel``
+     - a chain reset completes a pulse bank flip whose plan marker had passed
+     - unit: CFR, top: chain_reset_plan
+   * - ``c_write_refused_locked``
+     - ``crb_cfr_mem_port``
+     - a pulse write arrives while the plan is locked
+     - unit: CFR, top: axi_errors, edge_sweep, plan_lock
+   * - ``c_write_refused_draining``
+     - ``crb_cfr_mem_port``
+     - a pulse write arrives outside the lock while the old bank drains
+     - unit: CFR
+   * - ``c_read_while_draining``
+     - ``crb_cfr_mem_port``
+     - a pulse read-back while the old bank drains
+     - unit: CFR, top: soak_random
+   * - ``c_drop_log_full``
+     - ``crb_regs_droplog``
+     - a dropped peak meets a full 16-entry drop log
+     - top: stats_ccdf, stats_peaks, stats_resets
+   * - ``c_drops_same_clock``
+     - ``crb_regs_droplog``
+     - two stages drop a peak in the same clock
+     - top: stats_ccdf, stats_peaks, stats_resets
+   * - ``c_clear_with_drop``
+     - ``crb_regs_droplog``
+     - a drop log clear in the clock of a new record
+     - top: clear_race
+   * - ``c_swap_req_bus_write_landing``
+     - ``crb_dpd_actuator``
+     - a LUT swap requested in the clock in which an accepted bus write lands
+     - unit: DPD bank_signature, DPD bypass
+   * - ``c_write_refused_pending``
+     - ``crb_dpd_actuator``
+     - a LUT bus write while a swap is pending
+     - unit: DPD bank_signature, DPD bypass
+   * - ``c_swap_req_engine_write``
+     - ``crb_dpd_actuator``
+     - an engine swap request in the clock of its last LUT write
+     - unit: DPD engine_random, DPD engine_write
+   * - ``c_swap_after_engine_write``
+     - ``crb_dpd_actuator``
+     - a swap decided at the symbol marker in the clock in which an engine write lands
+     - unit: DPD engine_random
+   * - ``c_bus_refused_owned``
+     - ``crb_dpd_actuator``
+     - a bus access to a LUT bank that the engine owns
+     - unit: DPD engine_random, DPD engine_write, top: adapt_reset
+   * - ``c_withdraw_at_decision``
+     - ``crb_dpd_actuator``
+     - a swap withdrawn in the clock in which the marker would decide it
+     - unit: DPD engine_random, DPD withdraw_edges
+   * - ``c_flush_swap_pending``
+     - ``crb_dpd_actuator``
+     - a chain reset with a LUT swap pending
+     - unit: DPD flush, DPD flush_edges, top: chain_reset_plan
+   * - ``c_power_trip``
+     - ``crb_protect_chain``
+     - a power trip
+     - top: prot_power, prot_ratio, stats_resets
+   * - ``c_ratio_trip``
+     - ``crb_protect_chain``
+     - a power-ratio trip
+     - top: prot_burst_end, prot_ratio
+   * - ``c_ratio_below_floor``
+     - ``crb_protect_chain``
+     - a ratio decision skipped because the input power is under the floor
+     - top: prot_burst_end, prot_ratio, stats_regs
+   * - ``c_wrap_write``
+     - ``crb_axi_mem``
+     - a supported WRAP write burst
+     - top: axi_bursts, soak_random
+   * - ``c_wrap_read``
+     - ``crb_axi_mem``
+     - a supported WRAP read burst
+     - top: axi_bursts, soak_random
+   * - ``c_wrap_turns``
+     - ``crb_axi_mem``
+     - a WRAP burst turns at its boundary before its last beat
+     - top: axi_bursts
+   * - ``c_fixed_write``
+     - ``crb_axi_mem``
+     - a FIXED write burst of more than one beat
+     - top: axi_bursts, soak_random
+   * - ``c_fixed_read``
+     - ``crb_axi_mem``
+     - a FIXED read burst of more than one beat
+     - top: axi_bursts, soak_random
+   * - ``c_longest_write``
+     - ``crb_axi_mem``
+     - a 256-beat write burst
+     - top: prot_burst_end, prot_ratio, stats_ccdf
+   * - ``c_longest_read``
+     - ``crb_axi_mem``
+     - a 256-beat read burst
+     - top: axi_bursts, capture_readback, lut_swap
+   * - ``c_read_waits_write``
+     - ``crb_axi_mem``
+     - a read address waits during a write burst
+     - top: adapt_reset, axi_bursts, reset_midtraffic
+   * - ``c_read_before_next_write``
+     - ``crb_axi_mem``
+     - after a write burst, a waiting read goes ahead of a waiting write
+     - top: axi_bursts, reset_midtraffic
+   * - ``c_read_credit_stall``
+     - ``crb_axi_mem``
+     - read beats held back because the read data buffer is reserved
+     - top: axi_bursts
+   * - ``c_write_response_held``
+     - ``crb_axi_mem``
+     - a write response held by ``bready`` low with a read waiting
+     - top: axi_bursts
+   * - ``c_capture_in_uplink``
+     - ``crb_capture``
+     - a capture window that includes uplink samples
+     - top: capture_checks, zero_capture
+   * - ``c_obs_tvalid_gap``
+     - ``crb_capture``
+     - observation ``tvalid`` low inside the capture window
+     - top: capture_checks
+   * - ``c_switch_in_window``
+     - ``crb_capture``
+     - the chain select changes during the wait or the capture window
+     - top: capture_checks
+   * - ``c_gate_closed_in_window``
+     - ``crb_capture``
+     - the conditioner gate closes during the capture window
+     - top: capture_checks, zero_capture
+   * - ``c_clipped_capture``
+     - ``crb_capture``
+     - a capture ends with clipped observation samples counted
+     - top: capture_checks
+   * - ``c_settle_saturated``
+     - ``crb_capture``
+     - the switch settling counter holds at its top value
+     - top: prot_burst_end, adapt_reset, axi_bursts
+   * - ``c_engine_reset_in_capture``
+     - ``crb_capture``
+     - the adaptation reset alone during a capture
+     - top: adapt_reset
+   * - ``c_bus_read_in_engine_reset``
+     - ``crb_capture``
+     - a capture memory read during the adaptation reset alone
+     - not reached
+   * - ``c_refine_skipped``
+     - ``crb_align``
+     - the fine-delay refinement is skipped because the peak lag is below 6 or above 249
+     - top: align_lag_edges, zero_capture
+   * - ``c_refine_limit``
+     - ``crb_align``
+     - the refinement quotient is limited to 16 with W positive
+     - not reached
+   * - ``c_refine_hollow``
+     - ``crb_align``
+     - W is zero or negative in the refinement
+     - not reached
+   * - ``c_reject_uplink``
+     - ``crb_adapt_seq``
+     - iteration rejected for uplink
+     - top: capture_checks
+   * - ``c_reject_switch``
+     - ``crb_adapt_seq``
+     - iteration rejected because the switch moved
+     - top: capture_checks
+   * - ``c_reject_gap``
+     - ``crb_adapt_seq``
+     - iteration rejected for an observation gap
+     - top: capture_checks
+   * - ``c_reject_clip``
+     - ``crb_adapt_seq``
+     - iteration rejected for ADC clipping
+     - top: capture_checks
+   * - ``c_reject_low_power``
+     - ``crb_adapt_seq``
+     - iteration rejected for low power
+     - top: capture_checks
+   * - ``c_reject_low_peak``
+     - ``crb_adapt_seq``
+     - iteration rejected for a low peak
+     - top: align_frac_sweep, align_gains, align_lag_edges
+   * - ``c_reject_gate``
+     - ``crb_adapt_seq``
+     - iteration rejected because the gate closed
+     - top: capture_checks
+   * - ``c_reject_align``
+     - ``crb_adapt_seq``
+     - iteration rejected for alignment quality or a lag at the window edge
+     - top: align_lag_edges
+   * - ``c_reject_ill``
+     - ``crb_adapt_seq``
+     - iteration rejected as ill-conditioned or all zero
+     - top: zero_capture
+   * - ``c_reject_overflow``
+     - ``crb_adapt_seq``
+     - iteration rejected for LUT saturations above the limit
+     - not reached
+   * - ``c_switch_in_holdoff``
+     - ``crb_adapt_seq``
+     - the switch moves during the settling holdoff or the lead-in
+     - not reached
+   * - ``c_lead_in_timeout``
+     - ``crb_adapt_seq``
+     - the lead-in times out with no downlink
+     - not reached
+   * - ``c_zero_set_solved``
+     - ``crb_adapt_seq``
+     - an all-zero coefficient set reaches the solution check
+     - top: zero_capture
+   * - ``c_synth_waits_swap``
+     - ``crb_adapt_seq``
+     - synthesis waits for a swap that software left pending
+     - not reached
+   * - ``c_abort_in_synth``
+     - ``crb_adapt_seq``
+     - an enable clear or chain reset aborts synthesis
+     - top: enable_clear
+   * - ``c_abort_swap_pending``
+     - ``crb_adapt_seq``
+     - an abort while the engine swap is pending
+     - top: chain_reset_swap, enable_clear
+   * - ``c_chain_reset_in_iteration``
+     - ``crb_adapt_seq``
+     - a chain reset of the chain being adapted
+     - top: chain_reset_swap
+   * - ``c_reset_in_iteration``
+     - ``crb_adapt_engine``
+     - the adaptation reset alone in mid-iteration
+     - top: adapt_reset, reg_random
+   * - ``c_reset_unit_busy``
+     - ``crb_adapt_engine``
+     - the adaptation reset alone with a unit busy
+     - top: adapt_reset
+
 Correlation accumulator and solver
 ----------------------------------
 
@@ -497,10 +775,31 @@ Test plan
    * - chain reset during a pending engine swap, other chains keep adapting
      - top: chain_reset_swap
      - passing
+   * - fine delay within the chapter's accuracy over the whole step range, on
+       both chains, with known gains
+     - top: align_frac_sweep, align_gains
+     - passing
+   * - peak lags at, beyond and just inside the edges of the lag window
+     - top: align_lag_edges
+     - passing
+   * - software swap still pending when the engine takes the bank completes
+       with the software delays
+     - top: swap_pending_enable
+     - passing
+   * - a stop by enable clear, chain reset or adaptation reset while the
+       synthesizer converts coefficients leaves the next table exact
+     - top: synth_stop_convert
+     - passing
+   * - capture-only capture read back in the drain after a chain reset
+     - top: drain_readback
+     - passing
+   * - adaptation reset around the end of a capture-only iteration
+     - top: reset_capture_end
+     - passing
    * - 48 dBc ACLR and -38 dB NMSE within five iterations, 150,000 clocks per
        iteration, every chain
      - ``make adapt-target`` (shipped build)
-     - ACLR and clocks met, NMSE missed on three chains
+     - see Results
    * - two samples per clock per chain over 10^6 clocks with engine swaps,
        plan changes and TDD transitions
      - ``make tb-throughput``: throughput_adapt (shipped build)
@@ -1036,9 +1335,38 @@ The crest-factor target was attempted twice. The first sweep of thresholds, grou
 Coverage
 --------
 
-``make coverage`` builds the unit testbenches and the reduced top level with Verilator line coverage, runs their suites (the statistics suite included) and merges the data with ``verilator_coverage``. A line counts when every coverage point spanning it was reached. Branches are the points whose comment names an if, else, case or conditional arm, which Verilator 5.052 files partly as line points and partly as branch points, so both kinds are read. Points are merged per source location over instances, parameter sets and builds. Exclusions, each with its reason, are in ``dv/coverage/exclusions.txt``: the assertion regions under ``ifndef SYNTHESIS``, the two macro grid modules that only the ASAP7 build elaborates, and constant functions evaluated at elaboration.
+The benches of the unit suites (conditioner, DPD, accumulator, solver and CFR stage) and the reduced top level are built with Verilator line and user coverage, and ``make test`` runs their suites on those builds, so coverage costs no second build or run. Each model writes its data when its bench ends, and ``make coverage`` merges the data of ``make test`` with ``verilator_coverage`` and checks it. The shipped-size runs and ``cfr-target`` and ``cfr-bound`` have plain builds and add nothing.
 
-On a revision taken before the last changes to the capture, alignment and ownership units, 98.3 % of 4,945 lines and 97.4 % of 1,779 branches were reached. Verilator does not count an arm that leaves a function with ``return``, so 25 points in clamp functions stay missed. The remaining holes are listed in the known issues. The test plan's cover points are not measured, because the RTL has no cover properties yet. The top-level coverage build takes about 40 minutes at two jobs, so ``make coverage`` runs outside CI.
+A line counts when every coverage point spanning it was reached. Branches are the points whose comment names an if, else, case or conditional arm, which Verilator 5.052 files partly as line points and partly as branch points, so both kinds are read. Points are merged per source location over instances, parameter sets and builds. Exclusions, each with its reason, are in ``dv/coverage/exclusions.txt``: the assertion regions under ``ifndef SYNTHESIS``, the two macro grid modules that only the ASAP7 build elaborates, and constant functions evaluated at elaboration. They apply to lines and branches, never to cover points.
+
+The cover points are the ``cover property`` statements of the table in Test plan, Cover points. ``make coverage`` fails when a cover point of the RTL is missing from that table or the other way round, when one sits in another module than the table names, and when one was never reached, unless the known-issues list gives it with its reason. It also fails when lines or branches are under 90 %, when a suite failed or left no data, and when a file under ``rtl/`` that holds a module gave no point and is not excluded.
+
+Verilator does not count an arm that leaves a function with ``return``, even when it is taken, so the points of such arms in clamp functions stay missed and the figures are a lower bound.
+
+Adding coverage made the reduced top level a 38 MB C++ model. Its registration calls form one cold function of about 17,000 calls, which g++ took 880 s to compile at -O2 against 17 s at -O0, and its clocked logic formed one function of about 10,500 lines, which g++ had not finished at -O2 after 14 minutes. The builds therefore compile cold code at -O0 and split functions at 1,000 statements. The coverage build of the reduced top level then took 251 s of CPU time, where it had taken about 40 minutes. The counters slow the simulation down: two top-level tests took 23.9 s and 30.2 s of CPU time with coverage against 5.5 s and 6.0 s on a plain build.
+
+The figures below were taken with ``dv/coverage/coverage_report.py`` over the data of the seven suites, each run on its coverage build with the flags above, on a tree before the latest engine tests (drain_readback, reset_capture_end) were added. All suites passed. ``make coverage`` itself, which reads the same data from ``make test``, had not yet run end to end on that tree.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 40
+
+   * - Figure
+     - Target
+     - Measured
+   * - lines of the RTL
+     - 90 %
+     - 98.5 % (5,096 of 5,176)
+   * - branches of the RTL
+     - 90 %
+     - 97.6 % (1,825 of 1,869)
+   * - cover points of the test plan
+     - every one
+     - 59 of 66, missed
+
+The seven cover points not reached are ``c_reject_overflow``, ``c_synth_waits_swap``, ``c_switch_in_holdoff`` and ``c_lead_in_timeout`` of the sequencer, ``c_bus_read_in_engine_reset`` of the capture unit and ``c_refine_limit`` and ``c_refine_hollow`` of the alignment engine. No top-level test sets a saturation limit that a table exceeds, leaves a software swap pending when synthesis starts, moves the switch during the holdoff or the lead-in, holds the lead-in without downlink for 2^22 clocks, or reads a capture region while the adaptation reset alone is applied. No top-level capture in the suites drives the refinement's quotient to its limit of 16 or makes W zero or negative.
+
+Files under 90 % are the clamp functions whose arms end in ``return`` (``crb_dpd_sum``, ``crb_duc_combiner``, ``crb_duc_halfband``, ``crb_duc_x3``, ``crb_align_farrow``), ``crb_align_apply``, whose output clamps no test takes, and ``crb_sat_counter``, whose saturation no simulation reaches.
 
 Not run
 -------

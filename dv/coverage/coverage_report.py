@@ -169,6 +169,8 @@ def parse_args():
     parser.add_argument("--suites", required=True)
     parser.add_argument("--exclusions", required=True)
     parser.add_argument("--work", required=True)
+    parser.add_argument("--plan", required=True)
+    parser.add_argument("--known-issues", required=True)
     parser.add_argument("--result-file", default="")
     return parser.parse_args()
 
@@ -179,15 +181,7 @@ def measure(args):
 
     # suites
     data_files = []
-    report.append("suite         tests                      data files  seconds")
-    times = {}
-    times_path = os.path.join(args.runs, "times.txt")
-    if os.path.exists(times_path):
-        with open(times_path, encoding="utf-8") as handle:
-            for line in handle:
-                words = line.split()
-                if len(words) == 2:
-                    times[words[0]] = words[1]
+    report.append("suite         tests                      data files")
     for suite in args.suites.split():
         files = sorted(glob.glob(os.path.join(args.data, suite, "*.dat")))
         data_files += files
@@ -201,12 +195,12 @@ def measure(args):
         if not match:
             result = "no result line"
         checks.append((f"suite {suite} ran under coverage with no failure", ok))
-        report.append(f"{suite:13s} {result[:26]:26s} {len(files):10d}  {times.get(suite, '?'):>7s}")
-    report.append(f"build seconds {times.get('build', '?')}")
+        report.append(f"{suite:13s} {result[:26]:26s} {len(files):10d}")
     report.append("")
 
     if not data_files:
         raise ReportError("no coverage data")
+    os.makedirs(args.work, exist_ok=True)
     merged = os.path.join(args.work, "merged.dat")
     result = subprocess.run(["verilator_coverage", "--write", merged] + data_files,
                             capture_output=True, text=True, check=False)
@@ -218,6 +212,7 @@ def measure(args):
     # one point per source location, summed over instances, parameter sets and builds
     points = {}
     modules = {}
+    covers = {}
     for fields, count in read_points(merged):
         name = os.path.relpath(fields["f"]) if os.path.isabs(fields["f"]) else os.path.normpath(fields["f"])
         if not name.startswith("rtl/"):
@@ -226,6 +221,11 @@ def measure(args):
         # specialized modules carry their parameters after a double underscore
         module = fields["page"].split("/", 1)[-1].split("__", 1)[0]
         modules.setdefault(name, module)
+        if fields["t"] == "user":
+            key = (name, fields.get("o", ""))
+            covers.setdefault(key, {"module": module, "line": int(fields["l"]), "count": 0})
+            covers[key]["count"] += count
+            continue
         entry = excluded_by(entries, fields)
         location = (name, int(fields["l"]), fields.get("n", ""), fields["t"], fields.get("o", ""),
                     fields.get("S", ""))
@@ -344,13 +344,133 @@ def measure(args):
                    percent(*totals["line"]) >= TARGET))
     checks.append((f"branch coverage {figure(*totals['branch'])} at least {TARGET:.0f}%",
                    percent(*totals["branch"]) >= TARGET))
-    if totals["user"][1]:
-        checks.append((f"cover points {totals['user'][0]} of {totals['user'][1]} reached",
-                       totals["user"][0] == totals["user"][1]))
-    else:
-        checks.append(("cover points: none in rtl/", False))
+    checks += cover_points(covers, data_files, args, report)
     checks.append((f"every module measured or excluded ({len(unmeasured)} not)", not unmeasured))
     return finish(checks, report, args)
+
+
+def read_plan(path):
+    """Labels and modules of the Cover points table of the verification chapter."""
+    with open(path, encoding="utf-8") as handle:
+        lines = handle.read().split("\n")
+    start = None
+    for number in range(len(lines) - 1):
+        if lines[number].strip() == "Cover points" and re.fullmatch(r"[~^=-]+", lines[number + 1].strip() or "x"):
+            start = number + 2
+            break
+    if start is None:
+        raise ReportError(f"{path} has no Cover points section")
+    plan = {}
+    row = None
+    for line in lines[start:]:
+        if re.fullmatch(r"[~^=-]{4,}", line.strip()):
+            break
+        match = re.match(r"^   \* - (.*)$", line)
+        if match:
+            row = [match.group(1).strip()]
+            label = re.fullmatch(r"``(c_\w+)``", row[0])
+            if label is None:
+                if row[0] != "Cover point":
+                    raise ReportError(f"{path}: cover point cell {row[0]!r} is not a label")
+                row = None
+                continue
+            plan[label.group(1)] = None
+            continue
+        match = re.match(r"^     - (.*)$", line)
+        if match and row is not None:
+            row.append(match.group(1).strip())
+            if len(row) == 2:
+                module = re.fullmatch(r"``(crb_\w+)``", row[1])
+                if module is None:
+                    raise ReportError(f"{path}: module cell {row[1]!r} of {row[0]} is not a module name")
+                plan[re.fullmatch(r"``(c_\w+)``", row[0]).group(1)] = module.group(1)
+    if not plan:
+        raise ReportError(f"{path}: the Cover points table lists no cover point")
+    missing = [label for label, module in plan.items() if module is None]
+    if missing:
+        raise ReportError(f"{path}: no module given for {', '.join(missing)}")
+    return plan
+
+
+def read_known_covers(path):
+    known = {}
+    with open(path, encoding="utf-8") as handle:
+        for line in handle:
+            fields = line.rstrip("\n").split("|")
+            if len(fields) >= 3 and fields[0] == "cover":
+                known[fields[1]] = fields[2]
+    return known
+
+
+def cover_hits(data_files):
+    """Tests that reached each cover point, from the file of every model."""
+    hits = {}
+    for path in data_files:
+        run = os.path.basename(path)[len("cov_"):-len(".dat")].rsplit("_", 2)[0]
+        suite = os.path.basename(os.path.dirname(path))
+        with open(path, encoding="utf-8", errors="replace") as handle:
+            for line in handle:
+                if "\x01t\x02user\x01" not in line:
+                    continue
+                match = re.match(r"^C '(.*)' (\d+)$", line.rstrip("\n"))
+                if not match:
+                    raise ReportError(f"{path}: unparsed line {line[:80]!r}")
+                fields = parse_key(match.group(1))
+                if int(match.group(2)) == 0:
+                    continue
+                name = os.path.relpath(fields["f"]) if os.path.isabs(fields["f"]) else os.path.normpath(fields["f"])
+                hits.setdefault((name, fields.get("o", "")), set()).add(
+                    f"{suite}:{run}" if run else suite)
+    return hits
+
+
+def cover_points(covers, data_files, args, report):
+    checks = []
+    plan = read_plan(args.plan)
+    known = read_known_covers(args.known_issues)
+    hits = cover_hits(data_files)
+    found = {}
+    for (name, label), point in sorted(covers.items()):
+        if label in found:
+            checks.append((f"cover point {label} is defined once ({found[label]} and {name})", False))
+        found[label] = name
+        if not re.fullmatch(r"c_\w+", label):
+            checks.append((f"cover property at {name}:{point['line']} has a label c_...", False))
+    report.append("cover point                      module                    count  reached by")
+    reached = 0
+    for label in plan:
+        name = found.get(label)
+        if name is None:
+            checks.append((f"cover point {label} of the test plan found in the coverage data", False))
+            report.append(f"{label:32s} {plan[label]:25s}     --  not in the coverage data")
+            continue
+        point = covers[(name, label)]
+        if point["module"] != plan[label]:
+            checks.append((f"cover point {label} is in {plan[label]}, as the test plan says ({point['module']})",
+                           False))
+        runs = sorted(hits.get((name, label), set()))
+        shown = ", ".join(runs[:4]) + (f" and {len(runs) - 4} more" if len(runs) > 4 else "")
+        if point["count"]:
+            reached += 1
+            if label in known:
+                checks.append((f"cover point {label} is reached, so its known-issues entry must go", False))
+        elif label in known:
+            shown = f"never (known issue: {known[label]})"
+        else:
+            shown = "never"
+            checks.append((f"cover point {label} reached", False))
+        report.append(f"{label:32s} {point['module']:25s} {point['count']:6d}  {shown}")
+    for label in sorted(set(known) - set(plan)):
+        checks.append((f"known-issues entry cover|{label} names a cover point of the test plan", False))
+    for label, name in sorted(found.items()):
+        if label not in plan:
+            checks.append((f"cover point {label} ({name}) is listed in the test plan", False))
+    report.append("")
+    listed_known = sum(1 for label in plan if label in known and label in found and not covers[(found[label], label)]["count"])
+    checks.append((f"cover points reached {reached} of {len(plan)}"
+                   + (f", {listed_known} listed as known issues" if listed_known else ""),
+                   reached + listed_known == len(plan) and reached > 0))
+    return checks
 
 
 def finish(checks, report, args):

@@ -1,5 +1,6 @@
 #!/usr/bin/env python3
 import argparse
+import concurrent.futures
 import os
 import pathlib
 import re
@@ -231,6 +232,7 @@ def main():
     parser.add_argument("--build", required=True)
     parser.add_argument("--result-file", default=os.environ.get("RESULT_FILE", ""))
     parser.add_argument("--known", default="dv/tests/known_issues.txt")
+    parser.add_argument("--jobs", type=int, default=len(os.sched_getaffinity(0)))
     args = parser.parse_args()
     config = PROOFS[args.proof]
     folder = HERE / args.proof
@@ -238,14 +240,16 @@ def main():
     build.mkdir(parents=True, exist_ok=True)
     os.environ.setdefault("TMPDIR", "/tmp")
 
-    results = []
-    for task in config["tasks"]:
-        results.append((task,) + proof(folder, config["sby"], build, task))
-    for name, (rtl, old, new, task) in config["mutants"].items():
-        results.append((name,) + mutant(folder, config["sby"], build, name, rtl, old, new, task))
-    results.append(("sim_twin",) + simulation(build, "sim_twin", config["sim"], config["sim_top"]))
-    for name, (sources, top) in config.get("sim_extra", {}).items():
-        results.append((name,) + simulation(build, name, sources, top))
+    # every task, test bug and twin is independent, so they run side by side
+    checks = [(task, proof, (folder, config["sby"], build, task)) for task in config["tasks"]]
+    checks += [(name, mutant, (folder, config["sby"], build, name, rtl, old, new, task))
+               for name, (rtl, old, new, task) in config["mutants"].items()]
+    checks.append(("sim_twin", simulation, (build, "sim_twin", config["sim"], config["sim_top"])))
+    checks += [(name, simulation, (build, name, sources, top))
+               for name, (sources, top) in config.get("sim_extra", {}).items()]
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.jobs)) as pool:
+        futures = [pool.submit(check, *arguments) for _, check, arguments in checks]
+        results = [(name,) + future.result() for (name, _, _), future in zip(checks, futures)]
 
     suite = "formal-" + args.proof.replace("_", "-")
     issues = known_issues(ROOT / args.known, suite)

@@ -21,7 +21,7 @@ DUC_CAPTURE := $(MODEL_BUILD)/dac_capture.txt
 
 .PHONY: duc-spectrum
 
-duc-spectrum: tb-build-reduced
+duc-spectrum: $(TB_REDUCED_DEP)
 	mkdir -p $(MODEL_BUILD)
 	rm -f $(DUC_CAPTURE)
 	status=0; \

@@ -28,7 +28,15 @@ run_one() {
 export -f run_one known_issue
 export suite KNOWN_ISSUES_FILE
 
-grep -v '^[[:space:]]*\(#\|$\)' "$list" |
+# TEST_ONLY keeps the lines of one test name, for a mutant that names its test
+tests=$(grep -v '^[[:space:]]*\(#\|$\)' "$list" | awk -v only="${TEST_ONLY:-}" 'only == "" || $1 == only')
+if [ -z "$tests" ]; then
+  echo "no test named ${TEST_ONLY:-} in $list"
+  [ -n "${RESULT_FILE:-}" ] && echo "0 passed, 1 failed" > "$RESULT_FILE"
+  exit 1
+fi
+
+echo "$tests" |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "${4:-}"' "$binary" "$logs"
 
 passed=0
@@ -59,7 +67,7 @@ while read -r name seed _; do
     failed=$((failed + 1))
     echo "FAIL   $name seed=$seed $time ${line#*FAIL }"
   fi
-done < <(grep -v '^[[:space:]]*\(#\|$\)' "$list")
+done <<< "$tests"
 
 summary="$passed passed, $failed failed"
 [ "$skipped" -gt 0 ] && echo "$skipped not started"

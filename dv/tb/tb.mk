@@ -1,7 +1,7 @@
 BUILD ?= build
 TB_DIR := $(BUILD)/tb
-TB_JOBS ?= 8
-TB_THREADS ?= 4
+TB_JOBS ?= $(or $(JOBS),2)
+TB_THREADS ?= 1
 
 # with TB_PREBUILT set the suites use the binaries as they are, so suites that share a build can
 # run side by side after one build
@@ -11,7 +11,7 @@ TB_VERILATOR ?= verilator
 
 TB_SOURCES := $(abspath $(wildcard dv/tb/tb_*.cpp) $(wildcard dv/model/crb_model_*.cpp) dv/model/crb_float_adapt.cpp)
 
-TB_VFLAGS := --cc --exe --build -j $(TB_JOBS) --assert --x-initial unique --x-assign unique \
+TB_VFLAGS := --cc --exe --build -j $(TB_JOBS) $(VERILATOR_CXX) --assert --x-initial unique --x-assign unique \
   -Wno-fatal -Wno-lint -Wno-style --top-module crb_dfe_top -o Vtb
 
 # chains carriers stages generators branches
@@ -19,19 +19,24 @@ TB_REDUCED := 2 2 3 2 3
 TB_SHIPPED := 4 4 3 8 12
 
 tb_params = -GNUM_CHAINS=$(1) -GNUM_CARRIERS=$(2) -GNUM_STAGES=$(3) -GNUM_GENERATORS=$(4) -GNUM_BRANCHES=$(5) \
-  -CFLAGS "-std=c++17 -O2 -DTB_CHAINS=$(1) -DTB_CARRIERS=$(2) -DTB_STAGES=$(3) -DTB_GENERATORS=$(4) \
+  -CFLAGS "-std=c++17 -DTB_CHAINS=$(1) -DTB_CARRIERS=$(2) -DTB_STAGES=$(3) -DTB_GENERATORS=$(4) \
   -DTB_BRANCHES=$(5) -I$(abspath dv/model) -I$(abspath sw) -I$(abspath dv/tb)"
 
 .PHONY: tb-build tb-build-reduced tb-build-shipped tb-test tb-smoke tb-throughput
 
 tb-build: tb-build-reduced tb-build-shipped
 
+# the reduced build carries the coverage hook, which writes only when CRB_COVERAGE_DIR is set
+TB_COVERAGE = $(if $(COVERAGE),$(COV_VFLAGS_ADD) $(COV_HOOK_SV) $(TB_DIR)/reduced/coverage_bind.sv $(COV_HOOK_CPP))
+
 tb-build-reduced:
 	mkdir -p $(TB_DIR)/reduced
+	$(if $(COVERAGE),$(call cov_bind,crb_dfe_top,$(TB_DIR)/reduced))
 	$(TB_VERILATOR) $(TB_VFLAGS) -Mdir $(TB_DIR)/reduced $(call tb_params,$(word 1,$(TB_REDUCED)),$(word 2,$(TB_REDUCED)),$(word 3,$(TB_REDUCED)),$(word 4,$(TB_REDUCED)),$(word 5,$(TB_REDUCED))) \
-	  -F rtl/crb_dfe.f $(TB_SOURCES) > $(TB_DIR)/reduced/build.log 2>&1 || (tail -40 $(TB_DIR)/reduced/build.log; exit 1)
+	  -F rtl/crb_dfe.f $(TB_SOURCES) $(TB_COVERAGE) > $(TB_DIR)/reduced/build.log 2>&1 || (tail -40 $(TB_DIR)/reduced/build.log; exit 1)
 
-# the shipped build is large, so it is compiled with threads and simulated with TB_THREADS
+# Verilator's worker threads spin while the lockstep model runs on the main thread, so more than
+# one thread costs about twice the CPU time for little gain
 tb-build-shipped:
 	mkdir -p $(TB_DIR)/shipped
 	$(TB_VERILATOR) $(TB_VFLAGS) --threads $(TB_THREADS) -Mdir $(TB_DIR)/shipped $(call tb_params,$(word 1,$(TB_SHIPPED)),$(word 2,$(TB_SHIPPED)),$(word 3,$(TB_SHIPPED)),$(word 4,$(TB_SHIPPED)),$(word 5,$(TB_SHIPPED))) \

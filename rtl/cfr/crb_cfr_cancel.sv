@@ -273,6 +273,19 @@ module crb_cfr_cancel
   a_write_idle_bank :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write.en |-> !write_conflict)
   else $error("crb_cfr_cancel: pulse write to a bank that is active or still played");
+
+  // verilog_format: off
+  // generators exhausted
+  c_cluster_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) drop);
+
+  // plan changes
+  c_alloc_while_draining :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (alloc != '0) && o_draining);
+
+  c_flush_completes_flip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) flush_flip);
+  // verilog_format: on
 `endif
 
 endmodule

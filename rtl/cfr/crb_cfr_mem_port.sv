@@ -130,6 +130,18 @@ module crb_cfr_mem_port
   a_write_accepted :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (req_r.valid && req_r.write && !refuse_r) |=> o_write.en);
+
+  // verilog_format: off
+  // refusals and reads around a bank change
+  c_write_refused_locked :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_req.valid && i_req.write && i_lock);
+
+  c_write_refused_draining :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_req.valid && i_req.write && i_draining && !i_lock);
+
+  c_read_while_draining :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_req.valid && !i_req.write && i_draining);
+  // verilog_format: on
 `endif
 
 endmodule

@@ -599,6 +599,49 @@ module crb_axi_mem
   a_read_after_write_burst :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_done_r && i_arvalid |=> o_arready)
   else $error("crb_axi_mem: read waiting through a write burst was not served next");
+
+  // verilog_format: off
+  // burst kinds
+  c_wrap_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_handshake && (i_awburst == AXI_BURST_WRAP) && !burst_unsupported(i_awsize, i_awburst, i_awaddr[1:0], i_awlen));
+
+  c_wrap_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_handshake && (i_arburst == AXI_BURST_WRAP) && !burst_unsupported(i_arsize, i_arburst, i_araddr[1:0], i_arlen));
+
+  c_wrap_turns :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    issue && !burst_err_r && (burst_r == AXI_BURST_WRAP) && ((addr_nxt & wrap_mask_r) == '0) && (beats_left_r > BEATS_W'(1)));
+
+  c_fixed_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_handshake && (i_awburst == AXI_BURST_FIXED) && (i_awlen != '0));
+
+  c_fixed_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    ar_handshake && (i_arburst == AXI_BURST_FIXED) && (i_arlen != '0));
+
+  c_longest_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) aw_handshake && (i_awlen == '1));
+
+  c_longest_read :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) ar_handshake && (i_arlen == '1));
+
+  // arbitration and flow control
+  c_read_waits_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_WRITE) && i_arvalid);
+
+  c_read_before_next_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_IDLE) && write_done_r && i_arvalid && i_awvalid);
+
+  c_read_credit_stall :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == ST_READ) && (beats_left_r != '0) && !credit_ok);
+
+  c_write_response_held :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_bvalid && !i_bready && i_arvalid);
+  // verilog_format: on
 `endif
 
 endmodule

@@ -655,6 +655,21 @@ module crb_regs_chain
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_en && (kind == REG_DPD_TAP) |-> !i_swap_pending && !swap_req_r)
   else $error("crb_regs_chain: branch delays written while a swap was pending");
+
+  // verilog_format: off
+  // plan lock and chain reset
+  c_plan_write_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.valid && i_cmd.write && plan_reg && o_plan_lock);
+
+  c_chain_reset_plan_armed :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && o_plan_armed);
+
+  c_chain_reset_plan_inflight :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && o_plan_inflight);
+
+  c_swap_write_refused :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_cmd.valid && i_cmd.write && swap_reg && swap_busy);
+  // verilog_format: on
 `endif
 
 endmodule

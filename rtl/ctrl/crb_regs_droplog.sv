@@ -96,6 +96,17 @@ module crb_regs_droplog
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     any_valid && !i_clear && (count_r == COUNT_W'(DROP_LOG_DEPTH)) |=> overflow_r)
   else $error("crb_regs_droplog: record lost without overflow");
+
+  // verilog_format: off
+  c_drop_log_full :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) any_valid && !store);
+
+  c_drops_same_clock :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) extra_valid);
+
+  c_clear_with_drop :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_clear && any_valid);
+  // verilog_format: on
 `endif
 
 endmodule

@@ -414,6 +414,30 @@ module crb_dpd_actuator
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (i_mem_req.valid && i_mem_req.write && o_swap_pending) |-> ##MEM_RSP_LATENCY o_mem_rsp.err)
   else $error("crb_dpd_actuator: write accepted while a swap is pending");
+
+  // swaps against writes
+  c_swap_req_bus_write_landing :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_swap_req && request_valid_r[0] && request_r[0].write && !request_r[0].err);
+
+  c_write_refused_pending :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_req.valid && i_mem_req.write && pending_r);
+
+  c_swap_req_engine_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_swap_req && i_lut_wr.valid);
+
+  c_swap_after_engine_write :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) swap_decide && engine_valid_r);
+
+  c_bus_refused_owned :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_mem_req.valid && i_lut_own);
+
+  c_withdraw_at_decision :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    pending_r && !swap_r && mark_r[DECIDE_STAGE].sym && !i_flush && i_swap_withdraw);
+
+  c_flush_swap_pending :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_flush && pending_r);
 `endif
 // verilog_format: on
 

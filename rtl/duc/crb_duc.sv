@@ -222,6 +222,15 @@ module crb_duc
   a_taken_when_armed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_plan_taken |-> $past(i_plan_armed))
   else $error("crb_duc: plan taken while not armed");
+
+  // verilog_format: off
+  // a plan armed between strobes waits for the next one
+  c_plan_armed_mid_symbol :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) i_slot_start && !i_slot_sym && i_plan_armed && !i_flush);
+
+  c_plan_taken :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_plan_taken);
+  // verilog_format: on
 `endif
 
 endmodule

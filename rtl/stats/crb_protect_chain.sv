@@ -261,6 +261,17 @@ module crb_protect_chain
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     decide_r[1] |-> (out_window_r <= window_max) && (in_window_r <= window_max))
   else $error("crb_protect_chain: window sum above W x 2^31");
+
+  // trips and the input floor
+  c_power_trip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_power_trip);
+
+  c_ratio_trip :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) o_ratio_trip);
+
+  c_ratio_below_floor :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    decide_r[DECIDE_STAGES] && i_ratio_en && !armed_r[DECIDE_STAGES] && !restart);
   // verilog_format: on
 `endif
 

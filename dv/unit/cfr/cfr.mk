@@ -1,7 +1,7 @@
 CFR_BUILD := $(BUILD)/cfr
 CFR_RTL := rtl/pkg/crb_pkg.sv rtl/pkg/crb_rsqrt_seed_pkg.sv $(wildcard rtl/common/*.sv) -F rtl/cfr/crb_cfr.f
 CFR_VFLAGS := --cc --exe --build --assert --x-initial unique --x-assign unique -Wno-fatal \
-  -O2 -j $(JOBS) -CFLAGS "-O2 -std=c++17 -I$(abspath dv/model)"
+  -O2 -j $(or $(JOBS),2) $(VERILATOR_CXX) -CFLAGS "-std=c++17 -I$(abspath dv/model)"
 CFR_PULSE := dv/tests/cases/cfr_pulse_2x100.hex
 CFR_POINT := dv/tests/cases/cfr_operating_point.json
 CFR_KNOWN := dv/tests/known_issues.txt
@@ -18,9 +18,10 @@ CFR_STAGE_2 := 2
 
 $(CFR_BUILD)/unit_g8/Vcrb_cfr_tb_top $(CFR_BUILD)/unit_g2/Vcrb_cfr_tb_top: $(CFR_BUILD)/unit_g%/Vcrb_cfr_tb_top: $(CFR_UNIT_DEPS)
 	mkdir -p $(@D)
+	$(if $(COVERAGE),$(call cov_bind,crb_cfr_tb_top,$(@D)))
 	$(VERILATOR) $(CFR_VFLAGS) -Mdir $(@D) --top-module crb_cfr_tb_top -GNUM_GENERATORS=$* -GSTAGE=$(CFR_STAGE_$*) \
 	  $(CFR_RTL) dv/unit/cfr/crb_cfr_tb_top.sv \
-	  $(abspath dv/unit/cfr/tb_cfr.cpp) $(abspath dv/model/crb_model_cfr.cpp) > $(@D)/build.log 2>&1 \
+	  $(abspath dv/unit/cfr/tb_cfr.cpp) $(abspath dv/model/crb_model_cfr.cpp) $(if $(COVERAGE),$(COV_VFLAGS_ADD) $(COV_HOOK_SV) $(@D)/coverage_bind.sv $(COV_HOOK_CPP)) > $(@D)/build.log 2>&1 \
 	  || { tail -30 $(@D)/build.log; exit 1; }
 
 cfr-unit-build: $(CFR_BUILD)/unit_g8/Vcrb_cfr_tb_top $(CFR_BUILD)/unit_g2/Vcrb_cfr_tb_top

@@ -17,14 +17,15 @@ dpd-unit-build: $(DPD_UNIT_BINARIES)
 $(DPD_UNIT_BUILD)/b%/dpd_unit_tb: $(DPD_UNIT_SOURCES)
 	rm -f $@
 	mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-initial unique --x-assign unique -Wno-fatal \
+	$(if $(COVERAGE),$(call cov_bind,crb_dpd_unit_top,$(@D)))
+	$(VERILATOR) --cc --exe --build -j $(or $(JOBS),2) $(VERILATOR_CXX) --assert --x-initial unique --x-assign unique -Wno-fatal \
 	  --top-module crb_dpd_unit_top -GNUM_BRANCHES=$* --Mdir $(@D) -o dpd_unit_tb \
-	  -CFLAGS "-std=c++17 -O2 -DNUM_BRANCHES=$* -I$(abspath dv/model)" \
+	  -CFLAGS "-std=c++17 -DNUM_BRANCHES=$* -I$(abspath dv/model)" \
 	  rtl/pkg/crb_pkg.sv rtl/pkg/crb_adapt_pkg.sv $(wildcard rtl/common/*.sv) -F $(DPD_UNIT_FILELIST) \
 	  dv/unit/dpd/crb_dpd_unit_top.sv $(abspath dv/unit/dpd/dpd_unit_tb.cpp) \
-	  $(abspath dv/model/crb_model_dpd.cpp)
+	  $(abspath dv/model/crb_model_dpd.cpp) $(if $(COVERAGE),$(COV_VFLAGS_ADD) $(COV_HOOK_SV) $(@D)/coverage_bind.sv $(COV_HOOK_CPP))
 
 # a build that fails leaves its binary missing, which the runner reports as a failure
 dpd-unit:
 	-$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory dpd-unit-build
-	python3 dv/unit/dpd/run_unit.py $(if $(RESULT_FILE),--result-file $(RESULT_FILE)) $(DPD_UNIT_BINARIES)
+	python3 dv/unit/dpd/run_unit.py --jobs $(or $(JOBS),2) $(if $(RESULT_FILE),--result-file $(RESULT_FILE)) $(DPD_UNIT_BINARIES)

@@ -15,15 +15,16 @@ oc-unit-build: $(OC_UNIT_BINARY)
 $(OC_UNIT_BINARY): $(OC_UNIT_SOURCES)
 	rm -f $@
 	mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 4 --assert --x-initial unique --x-assign unique -Wno-fatal \
+	$(if $(COVERAGE),$(call cov_bind,crb_oc_unit_top,$(@D)))
+	$(VERILATOR) --cc --exe --build -j $(or $(JOBS),2) $(VERILATOR_CXX) --assert --x-initial unique --x-assign unique -Wno-fatal \
 	  --top-module crb_oc_unit_top --Mdir $(@D) -o oc_unit_tb \
-	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model)" \
+	  -CFLAGS "-std=c++17 -I$(abspath dv/model)" \
 	  rtl/pkg/crb_pkg.sv $(wildcard rtl/common/*.sv) -F rtl/oc/crb_oc.f rtl/top/crb_dac_port.sv \
 	  dv/unit/oc/crb_oc_unit_top.sv $(abspath dv/unit/oc/oc_unit_tb.cpp) \
-	  $(abspath dv/model/crb_model_oc.cpp) $(abspath dv/model/crb_model_dac.cpp)
+	  $(abspath dv/model/crb_model_oc.cpp) $(abspath dv/model/crb_model_dac.cpp) $(if $(COVERAGE),$(COV_VFLAGS_ADD) $(COV_HOOK_SV) $(@D)/coverage_bind.sv $(COV_HOOK_CPP))
 
 # a build that fails leaves its binary missing, which the runner reports as a failure
 oc-unit:
 	-$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory oc-unit-build
-	python3 dv/unit/dpd/run_unit.py --suite oc-unit $(if $(RESULT_FILE),--result-file $(RESULT_FILE)) \
+	python3 dv/unit/dpd/run_unit.py --suite oc-unit --jobs $(or $(JOBS),2) $(if $(RESULT_FILE),--result-file $(RESULT_FILE)) \
 	  $(OC_UNIT_BINARY)

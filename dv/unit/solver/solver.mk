@@ -18,17 +18,18 @@ solver-unit-build: $(SOLVER_UNIT_BINARY)
 $(SOLVER_UNIT_BINARY): $(SOLVER_UNIT_SOURCES)
 	rm -f $@
 	mkdir -p $(@D)
-	$(VERILATOR) --cc --exe --build -j 2 --assert --x-initial unique --x-assign unique -Wno-fatal \
+	$(if $(COVERAGE),$(call cov_bind,crb_solver_unit_top,$(@D)))
+	$(VERILATOR) --cc --exe --build -j $(or $(JOBS),2) $(VERILATOR_CXX) --assert --x-initial unique --x-assign unique -Wno-fatal \
 	  --top-module crb_solver_unit_top --Mdir $(@D) -o solver_unit_tb \
-	  -CFLAGS "-std=c++17 -O2 -I$(abspath dv/model) -I$(abspath dv/unit/accum)" \
+	  -CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath dv/unit/accum)" \
 	  rtl/pkg/crb_pkg.sv rtl/pkg/crb_adapt_pkg.sv rtl/pkg/crb_rsqrt_seed_pkg.sv $(wildcard rtl/common/*.sv) -F $(SOLVER_UNIT_FILELIST) \
 	  dv/unit/solver/crb_solver_unit_top.sv $(abspath dv/unit/solver/solver_unit_tb.cpp) \
 	  $(abspath dv/model/crb_model_solver.cpp) $(abspath dv/model/crb_model_accum.cpp) \
-	  $(abspath dv/model/crb_float_adapt.cpp)
+	  $(abspath dv/model/crb_float_adapt.cpp) $(if $(COVERAGE),$(COV_VFLAGS_ADD) $(COV_HOOK_SV) $(@D)/coverage_bind.sv $(COV_HOOK_CPP))
 
 # a build that fails leaves its binary missing, which the runner reports as a failure; the
 # lstsq test writes its case file into the build folder and runs dv/scripts/solver_lstsq.py
 solver-unit:
 	-$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory solver-unit-build
-	SOLVER_UNIT_WORK=$(abspath $(SOLVER_UNIT_BUILD)) python3 dv/unit/dpd/run_unit.py --suite solver-unit --jobs 2 \
+	SOLVER_UNIT_WORK=$(abspath $(SOLVER_UNIT_BUILD)) python3 dv/unit/dpd/run_unit.py --suite solver-unit --jobs $(or $(JOBS),2) \
 	  $(if $(RESULT_FILE),--result-file $(RESULT_FILE)) $(SOLVER_UNIT_BINARY)

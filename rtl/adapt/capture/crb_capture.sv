@@ -400,6 +400,34 @@ module crb_capture
   a_engine_reset_within_bus_reset :
   assert property (@(posedge i_clk) !i_bus_rst_n |-> !i_rst_n)
   else $error("crb_capture: bus reset without the engine reset");
+
+  // window conditions
+  c_capture_in_uplink :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) tx_window && !tx_stream.dl);
+
+  c_obs_tvalid_gap :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) obs_window && !i_obs_tvalid);
+
+  c_switch_in_window :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) watch_window && sel_changed);
+
+  c_gate_closed_in_window :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) gate_window && !tx_gate);
+
+  c_clipped_capture :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == RUN) && (tick_r == end_tick_r) && (clip_count != '0));
+
+  // settling counter held at its top
+  c_settle_saturated :
+  cover property (@(posedge i_clk) disable iff (!i_rst_n) (settle_r == COUNT_MAX) && !sel_changed);
+
+  // engine reset alone
+  c_engine_reset_in_capture :
+  cover property (@(posedge i_clk) disable iff (!i_bus_rst_n) !i_rst_n && $past(i_rst_n) && $past(state_r != IDLE));
+
+  c_bus_read_in_engine_reset :
+  cover property (@(posedge i_clk) disable iff (!i_bus_rst_n) !i_rst_n && i_cap_req.valid && !i_cap_req.write);
   // verilog_format: on
 `endif
 
