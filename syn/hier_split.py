@@ -237,10 +237,15 @@ def main():
             result |= below(child)
         return result
 
-    # a unit's name fixes its content, and rewriting it would only renumber generated names
-    def write_once(path, text):
+    # A unit's name fixes its content, and rewriting it would only renumber generated names. The top
+    # keeps its plain name, so its text is compared and rewritten when it changed.
+    def write_once(path, text, named_by_content=True):
         if os.path.exists(path):
-            return
+            if named_by_content:
+                return
+            with open(path) as handle:
+                if handle.read() == text:
+                    return
         with open(path + ".tmp", "w") as handle:
             handle.write(text)
         os.replace(path + ".tmp", path)
@@ -257,7 +262,7 @@ def main():
         for child in inside:
             emit(handle, representative[child], unique_name[child])
         emit(handle, representative[key], unit)
-        write_once(os.path.join(args.units, unit + ".rtlil"), handle.getvalue())
+        write_once(os.path.join(args.units, unit + ".rtlil"), handle.getvalue(), unit != args.top)
         manifest.append(
             OrderedDict(
                 unit=unit,
