@@ -100,3 +100,6 @@ $(BUILD)/summary_$(TOP).txt: $(NETLISTS) $(REPORTS) $(SYN_DIR)/summary.py $(SYN_
 	python3 $(SYN_DIR)/summary.py --hier $(HIER) --build $(BUILD) --top $(TOP) --top-timing $(TOP_TIMING) \
 	  --sdc $(SYN_DIR)/crb_dfe.sdc > $@.tmp
 	mv $@.tmp $@
+
+# layout of single units, outside CI
+include $(SYN_DIR)/pnr.mk

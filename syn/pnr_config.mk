@@ -1,0 +1,14 @@
+PNR_SYN_DIR := $(dir $(lastword $(MAKEFILE_LIST)))
+include $(PNR_SYN_DIR)config.mk
+
+export SDC_FILE = $(abspath $(PNR_SYN_DIR)pnr.sdc)
+
+# low enough that the tallest macro (fakeram7_256x32, 42 um) and its halo fit the smallest unit
+export CORE_UTILIZATION = 15
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.5
+
+# repair hold past zero so that routing detours cannot bring it back below
+export HOLD_SLACK_MARGIN = 10
+export SETUP_SLACK_MARGIN = 0
