@@ -55,14 +55,33 @@ def render():
         "",
         f"  localparam int ALIGN_INTERP_TAPS = {TAPS};",
         "",
-        "  function automatic logic signed [15:0] align_interp(input logic [5:0] mu, input logic [3:0] tap);",
-        "    case ({mu, tap})",
+        "  // one table per tap, so that synthesis maps each to a small read-only table",
     ]
-    for mu, row in enumerate(table()):
-        for tap, value in enumerate(row):
-            label = f"{{6'd{mu}, 4'd{tap}}}:"
+    rows = table()
+    for tap in range(TAPS):
+        lines += [
+            "",
+            f"  function automatic logic signed [15:0] align_interp_tap{tap}(input logic [5:0] mu);",
+            "    case (mu)",
+        ]
+        for mu, row in enumerate(rows):
+            value = row[tap]
+            label = f"6'd{mu}:"
             text = f"16'sd{value}" if value >= 0 else f"-16'sd{-value}"
-            lines.append(f"      {label:<16}align_interp = {text};")
+            lines.append(f"      {label} align_interp_tap{tap} = {text};")
+        lines += [
+            f"      default: align_interp_tap{tap} = '0;",
+            "    endcase",
+            "  endfunction",
+        ]
+    lines += [
+        "",
+        "  function automatic logic signed [15:0] align_interp(input logic [5:0] mu, input logic [3:0] tap);",
+        "    case (tap)",
+    ]
+    for tap in range(TAPS):
+        label = f"4'd{tap}:"
+        lines.append(f"      {label} align_interp = align_interp_tap{tap}(mu);")
     lines += [
         "      default: align_interp = '0;",
         "    endcase",

@@ -574,6 +574,10 @@ module crb_align
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd.en |-> o_busy)
   else $error("crb_align: buffer read outside an estimation or a pass");
 
+  a_read_purpose :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (rd_corr_r || rd_stream_r) |-> rd_en_r && !(rd_corr_r && rd_stream_r))
+  else $error("crb_align: correlation or stream flag without exactly one buffer read");
+
   a_estimation_clocks :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept_start |-> ##EST_CLOCKS o_est_done)
   else $error("crb_align: estimates not done after %0d clocks", EST_CLOCKS);
