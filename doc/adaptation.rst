@@ -47,7 +47,7 @@ Basis and model
 Basis entry j of the 24-entry basis table names a branch b_j and a power k_j
 (0 to 7), or is unused. With the data delay m_b and the lag l_b of branch b,
 
-   phi_j[n] = v[n - m_b] |v[n - m_b - l_b]|^k_j
+   phi_j[n] = v[n - m_b] abs(v[n - m_b - l_b])^k_j
 
 and the fitted predistorter is LUT_b(r) = sum of c_j r^k_j over the used
 entries j with b_j = b. Samples of v outside the 8,192 pairs of a pass are

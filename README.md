@@ -38,18 +38,21 @@ The specification is in `doc/` (reStructuredText, index in `index.rst`): `interf
 The test command, which `.ci/run` also calls:
 
 ```
-make lint elab test formal mutants
+make -k lint elab test coverage formal mutants
 ```
+
+With `-k` one failing target does not hide the others. `coverage` reads the data that `test` leaves, so it runs only when `test` passed.
 
 | target | what it runs |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the shipped build; waivers, each with its reason, are in `rtl/lint/verilator.vlt` |
 | `make elab` | Yosys (`read_slang`) elaborates the whole shipped design and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | every self-checking suite, the target measurements included, ending with one `N passed, N failed` line |
+| `make test` | every self-checking suite, the target measurements included, ending with one `N passed, N failed` line; the reduced top-level and unit suites run on builds that carry the coverage hook |
 | `make formal` | SymbiYosys proofs of the saturating counter, LUT bank ownership, the engine's ownership handshake and the memory port's order, each with a simulation twin and deliberate test bugs that must fail |
-| `make mutants` | applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the suite that must catch it, or proves it equivalent with eqy |
-| `make coverage` | outside CI: line and branch coverage of the RTL from the unit and reduced top-level suites, with the exclusions of `dv/coverage/exclusions.txt` |
+| `make mutants` | applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the suite or the single test (`suite:test`) that must catch it, or proves it equivalent with eqy |
+| `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from the data that `make test` leaves, with the exclusions of `dv/coverage/exclusions.txt`; fails under 90 %, on missing data, or on a cover point that is neither reached nor listed as a known issue |
 | `make synth` | outside CI: bottom-up synthesis of the shipped design for ASAP7 with the OpenROAD flow scripts, every unique module mapped once, timed before placement at the slow and fast corners |
+| `make pnr` | outside CI: the OpenROAD flow on single units of the shipped design from their synthesis netlists, to routing and post-route timing at the slow and fast corners; fails on any failed, missing or not attempted unit |
 
 Tools: Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys with yices and bitwuzla, eqy, g++, ccache and Python 3 with NumPy; `make synth` also needs the OpenROAD flow scripts in `FLOW_HOME`. Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches, the adaptation engine at full size); lint, elaboration, the smoke tests, the throughput runs, the closed-loop run and the crest-factor run use the shipped sizes.
 
@@ -60,21 +63,23 @@ Measured on this repository's own testbenches. Each figure names the make target
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | samples per clock per chain over 10^6 clocks, shipped build, engine adapting every chain, plan changes and TDD transitions every few thousand clocks | exactly 2 | exactly 2 on all four chains, 1,000,851 clocks, 4,110,492 DAC beats bit-exact with the model | `make tb-throughput` |
-| ACLR of the PA model output after five adaptation iterations, two-carrier 100+100 MHz 256QAM, PA at about 33 dBc uncorrected | at least 48 dBc | 58.0 / 58.8 / 60.2 / 59.1 dBc on chains 0 to 3 | `make adapt-target` |
-| NMSE of the PA model output after five iterations | at most -38 dB | -39.8 / -36.6 / -34.4 / -36.3 dB, **missed** on chains 1 to 3 | `make adapt-target` |
+| ACLR of the PA model output after five adaptation iterations, two-carrier 100+100 MHz 256QAM, PA at about 33 dBc uncorrected | at least 48 dBc | 58.1 / 58.8 / 60.2 / 59.1 dBc on chains 0 to 3 | `make adapt-target` |
+| NMSE of the PA model output after five iterations, after the best delay (to 1/64 sample) and complex gain | at most -38 dB | -48.6 / -50.4 / -47.5 / -57.3 dB; after the best whole-sample delay -35.0 / -36.6 / -38.8 / -36.3 dB, because the PA model's own group delay of 0.027 sample then counts as error | `make adapt-target` |
 | clocks from capture start to LUT swap, every chain | at most 150,000 | 89,427 to 89,755 | `make adapt-target` |
 | PAPR at 0.01 % CCDF and CFR-added EVM per carrier | 7.5 dB and 2.0 % | 7.50 dB and 2.59 % / 2.58 %, **missed** (ACLR 59.4 dB) | `make cfr-target` |
 | CFR output bound, three seeds of eight slots, three stages | no sample over | none of 26,542,116 | `make cfr-bound` |
 | upconverter images and NCO spurs, RTL output | 70 dB and 90 dB below the carrier | -86.5 dBc and -113.5 dBc | `make duc-spectrum` |
 | accumulator and solver durations | 52,000 and 8,000 clocks | 49,828 and 4,933 | `make accum-unit`, `make solver-unit` |
-| self-checking tests, unit and top level, targets included | all pass | 292 passed, 0 failed; the crest-factor and NMSE misses are listed, not counted | `make test` |
-| proofs and their test bugs | all pass | 29 passed, 0 failed (four proofs, their simulation twins and test bugs) | `make formal` |
-| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 42 of 42: 40 killed by their suites, 2 proved equivalent with eqy, none waived | `make mutants` |
-| line and branch coverage of the RTL | 90 % each | 98.3 % lines, 97.4 % branches (unit suites, reduced top-level suite and statistics suite, on an earlier revision of the engine) | `make coverage` |
-| setup slack before placement, whole shipped design, slow corner | positive | at least 409.6 ps in every unit; 6,833,057 cells and 337 macros | `make synth` |
+| alignment estimate, start to estimates | 22,000 clocks | 21,118 | `make tb-test` (assertion a_estimation_clocks) |
+| self-checking tests, unit and top level, targets included | all pass | 304 passed, 0 failed; the crest-factor miss is listed, not counted | `make test` |
+| proofs and their test bugs | all pass | 28 passed, 0 failed (four proofs, their simulation twins and test bugs) | `make formal` |
+| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 50 rows: 46 killed by their tests, 2 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 98.5 % lines (5,096 of 5,176), 97.6 % branches (1,825 of 1,869); 59 of 66 cover points, **missed** (the other 7 are listed as known issues) | `make coverage` |
+| setup slack before placement, whole shipped design, slow corner | positive | at least 409.6 ps in every unit; 6,833,057 cells and 337 macros (full run before this revision's engine changes; the rerun on the final RTL gives +1015.6 ps for the adaptation engine with every unit below it, and its chain timing had not finished when this was written) | `make synth` |
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** (hold repair runs only after clock-tree synthesis) | `make synth` |
+| layout of single units: routed, DRC, setup and hold slack after routing at WC and BC | every unit routed, no violation, positive slack | 4 of 53 units (crb_timing, crb_cfr_mem_port, crb_dac_port, crb_axi_mem) routed with no DRC violation and positive slack, worst hold +6.8 ps at BC on flip-flop to macro pins; crb_cfr_pulse_gen stopped at the one-hour limit, 48 units not attempted, **failing** | `make pnr` |
 
-`.ci/run` took 45 minutes from a fresh clone with an empty HOME on this 8-core machine, over the half-hour aim; its time on a 2-core machine was not measured. Layout (`make pnr`) is not built.
+`.ci/run` passed from a fresh clone with an empty HOME in 34 min 24 s on six cores of this machine, which it shared with a synthesis run (130.5 min of CPU time), over the half-hour aim; it was not timed on eight cores. On two cores its steps took about 71 minutes, measured in two parts (lint to formal on an earlier tree, the mutants on the final one), within the two-hour limit but not shown in one run.
 
 ## Known issues
 

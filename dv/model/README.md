@@ -18,6 +18,7 @@ The reference model is a C++ transaction-level model of Crabapple-DFE, written f
 | `crb_model_adapt.{h,cpp}` | `AdaptEngineModel` (`crb_adapt_engine`: sequencer, capture, alignment, LUT synthesis, register blocks 0x8000 and 0x9000), calling `CorrAccumModel` and `SolverModel` |
 | `crb_model_accum.{h,cpp}`, `crb_model_solver.{h,cpp}` | bit-exact models of the correlation accumulator and the solver, with their own unit testbenches |
 | `crb_model_stats.{h,cpp}` | `StatsModel` (`crb_stats`, block 0xC000) and `ProtectModel` (`crb_protect`, block 0xD000) |
+| `crb_float_adapt.{h,cpp}` | `AdaptFloatModel`, the floating-point twin of the fit and of the alignment estimate, used by the alignment tests as an independent delay and gain |
 | `crb_model_rf.{h,cpp}` | testbench models of the PA (`PaModel`), the observation loop (`ObsLoop`), the RF switch (`RfSwitch`), the observation ADC (`ObsAdc`) and all of them together (`ObsFrontEnd`) |
 | `crb_model_top.{h,cpp}` | `DfeModel` (`crb_dfe_top`) |
 | `test_model.cpp` | self-test of the model, run by `make model-test` |
@@ -56,7 +57,7 @@ A unit whose model is not yet in the tree is replaced in `ChainModel` by a stand
 
 ## Adaptation engine
 
-`AdaptEngineModel` follows the adaptation, capture and alignment, correlation accumulator and solver chapters clock by clock. The sequencer is a state machine over the codes of CRB_ADAPT_STATUS.STATE. A unit's arithmetic is done at once in the clock in which the sequencer starts it (alignment, accumulation, solution, synthesis), and its result becomes visible at the done pulse that the unit's chapter states (20,990 clocks for the alignment, 49,720 + 6 × 18 for the accumulation, 4,933 for the solution, 53 + 256 `NUM_BRANCHES` for the synthesis). The capture is stored clock by clock. `outputs()` gives the engine's ports of the current clock from the state alone (ownership, swap request and withdrawal, branch delays, the synthesizer write of the clock, `o_obs_tready`, `o_obs_chain_sel`, `o_irq`), so `DfeModel` can hand them to the chains before it steps the engine with the chains' outputs of the same clock. `reg_access()` answers a transfer of block 0 or 1 in its apply clock, and `cap_access()` a beat to a capture region in the clock in which it reaches the capture unit.
+`AdaptEngineModel` follows the adaptation, capture and alignment, correlation accumulator and solver chapters clock by clock. The sequencer is a state machine over the codes of CRB_ADAPT_STATUS.STATE. A unit's arithmetic is done at once in the clock in which the sequencer starts it (alignment, accumulation, solution, synthesis), and its result becomes visible at the done pulse that the unit's chapter states (21,118 clocks for the alignment, 49,720 + 6 × 18 for the accumulation, 4,933 for the solution, 53 + 256 `NUM_BRANCHES` for the synthesis). The capture is stored clock by clock. `outputs()` gives the engine's ports of the current clock from the state alone (ownership, swap request and withdrawal, branch delays, the synthesizer write of the clock, `o_obs_tready`, `o_obs_chain_sel`, `o_irq`), so `DfeModel` can hand them to the chains before it steps the engine with the chains' outputs of the same clock. `reg_access()` answers a transfer of block 0 or 1 in its apply clock, and `cap_access()` a beat to a capture region in the clock in which it reaches the capture unit.
 
 `DfeModel` routes APB transfers at 0x8000 and above to the blocks: 0 and 1 to the engine, 4 to `StatsModel` and 5 to `ProtectModel` (`crb_model_stats.{h,cpp}`), and 2, 3, 6 and 7 answer `pslverr`. The actuator model takes the engine's write port, ownership and withdrawal as the DPD actuator chapter gives them, and the top registers the synthesizer's write once on its way to the actuator. Capture buffer words are unknown, as the RAM is, until a capture writes them, and `read_known()` tells the testbench so.
 
