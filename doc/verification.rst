@@ -1254,7 +1254,7 @@ Every unit below the top is timed with the netlists of all units below it linked
 Results
 ~~~~~~~
 
-Slack in ps at the slow (WC) and fast (BC) corners, 2.713 ns clock, after ``repair_design`` and before placement, measured by ``make synth``. Cells are the standard cells of the unit itself, without the units it instantiates. The table gives the earlier full run. ``make synth`` was run again on the final RTL. That run synthesized every unit and timed the adaptation engine with every unit below it (setup +1015.6 ps at WC and +1066.9 ps at BC, hold +2.6 ps at WC and +1.1 ps at BC), ``crb_align`` (+1050.5, +1718.8, +2.6 and +12.1 ps), ``crb_capture`` (+1259.7, +1698.1, +2.6 and +7.5 ps) and the top glue (+1833.3, +1868.4, +4.0 and +10.8 ps). The timing of the chain units and the summary of that run had not finished when these results were written. In that run ``crb_align`` first failed the flow's check on inferred memories, because its 16,384-bit interpolator table was read as one read-only memory. The table is now one small table per tap.
+Slack in ps at the slow (WC) and fast (BC) corners, 2.713 ns clock, after ``repair_design`` and before placement, measured by ``make synth``. Cells are the standard cells of the unit itself, without the units it instantiates. The table gives the full run before the last engine changes. ``make synth`` was run again on the final RTL, and only the changed units were synthesized again. That run gives 6,856,664 standard cells and 337 macros over 51 units, a worst setup slack of 409.6 ps at WC (``crb_out_cond``), the same hold failure at BC (below), and for the changed units: the adaptation engine with every unit below it +1015.6 ps setup at WC, +1066.9 ps at BC, +2.6 ps and +1.1 ps hold, ``crb_align`` 93,655 cells with +1050.5, +1718.8, +2.6 and +12.1 ps, and ``crb_capture`` 18,568 cells with +1259.7, +1698.1, +2.6 and +7.5 ps. In that run ``crb_align`` first failed the flow's check on inferred memories, because its 16,384-bit interpolator table was read as one read-only memory. The table is now one small table per tap.
 
 ==========================  =========  ========  ========  =======  ========  =======
 unit                        instances  cells     WC setup  WC hold  BC setup  BC hold
@@ -1281,7 +1281,7 @@ crb_stats                   1          20,979    412.2     22.3     1194.9    21
 crb_protect                 1          2,259     1072.4    2.6      1502.5    12.1
 ==========================  =========  ========  ========  =======  ========  =======
 
-A unit's slack covers every unit below it. The largest modules without a row of their own are ``crb_duc_carrier`` (16 instances, 112,382 cells), ``crb_cfr_peak_detect`` (12, 35,178), ``crb_cfr_pulse_gen`` (96, 16,024), ``crb_dpd_branch`` (48, 16,303) and ``crb_accum_lane`` (64, 8,820). The whole design has 6,833,057 standard cells and 337 memory macros.
+A unit's slack covers every unit below it. The largest modules without a row of their own are ``crb_duc_carrier`` (16 instances, 112,382 cells), ``crb_cfr_peak_detect`` (12, 35,178), ``crb_cfr_pulse_gen`` (96, 16,024), ``crb_dpd_branch`` (48, 16,303) and ``crb_accum_lane`` (64, 8,820). The whole design had 6,833,057 standard cells and 337 memory macros in that run.
 
 Synthesis of the 53 units took 96 minutes of run time in total (about 50 minutes with two runs at a time), the longest being ``crb_duc_carrier`` at 21.6 minutes, and no run used more than 0.6 GB. Elaboration and the split take 17 s and 8 s. Timing of a chain takes 9 minutes and 6.9 GB, and of the adaptation engine 12 minutes and 7.3 GB.
 

@@ -75,7 +75,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | proofs and their test bugs | all pass | 28 passed, 0 failed (four proofs, their simulation twins and test bugs) | `make formal` |
 | deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 50 rows: 46 killed by their tests, 2 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
 | line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 98.5 % lines (5,096 of 5,176), 97.6 % branches (1,825 of 1,869); 59 of 66 cover points, **missed** (the other 7 are listed as known issues) | `make coverage` |
-| setup slack before placement, whole shipped design, slow corner | positive | at least 409.6 ps in every unit; 6,833,057 cells and 337 macros (full run before this revision's engine changes; the rerun on the final RTL gives +1015.6 ps for the adaptation engine with every unit below it, and its chain timing had not finished when this was written) | `make synth` |
+| setup slack before placement, whole shipped design, slow corner | positive | at least 409.6 ps in every unit; 6,856,664 cells and 337 macros | `make synth` |
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** (hold repair runs only after clock-tree synthesis) | `make synth` |
 | layout of single units: routed, DRC, setup and hold slack after routing at WC and BC | every unit routed, no violation, positive slack | 4 of 53 units (crb_timing, crb_cfr_mem_port, crb_dac_port, crb_axi_mem) routed with no DRC violation and positive slack, worst hold +6.8 ps at BC on flip-flop to macro pins; crb_cfr_pulse_gen stopped at the one-hour limit, 48 units not attempted, **failing** | `make pnr` |
 
