@@ -171,6 +171,18 @@ package crb_adapt_pkg;
     logic [NUM_BRANCHES_MAX-1:0][MEM_DATA_W-1:0] data;
   } crb_lut_wr_t;
 
+  // bitlen() of the specification: position of the highest one plus one, zero for zero
+  function automatic int bit_length(input logic [63:0] value);
+    int length;
+    length = 0;
+    for (int b = 0; b < 64; b++) begin
+      if (value[b]) begin
+        length = b + 1;
+      end
+    end
+    return length;
+  endfunction
+
   // binary32 register image to the solver format, subnormals flush to zero
   function automatic crb_sfloat_t sfloat_from_bits(input logic [31:0] bits);
     crb_sfloat_t value;

@@ -39,13 +39,9 @@ module crb_align_peak
 
   magnitude_t                       abs_re_r;
   magnitude_t                       abs_im_r;
-  magnitude_t                       abs_re_d_r;
-  magnitude_t                       abs_im_d_r;
-  exp_t                             exp_r        [     2:4];
-  logic        [         MAG_W-1:0] mag_re_r;
-  logic        [         MAG_W-1:0] mag_im_r;
-  logic        [       2*MAG_W-1:0] square_re_r;
-  logic        [       2*MAG_W-1:0] square_im_r;
+  logic        [       2*MAG_W-1:0] square_re;
+  logic        [       2*MAG_W-1:0] square_im;
+  exp_t                             square_exp;
   metric_t                          metric_r;
   exp_t                             metric_exp_r;
 
@@ -89,17 +85,6 @@ module crb_align_peak
     end else begin
       return a_exp > b_exp;
     end
-  endfunction
-
-  function automatic int bit_length(magnitude_t value);
-    int length;
-    length = 0;
-    for (int b = 0; b < CORR_W; b++) begin
-      if (value[b]) begin
-        length = b + 1;
-      end
-    end
-    return length;
   endfunction
 
   // one lag per clock from the pass bank
@@ -163,31 +148,23 @@ module crb_align_peak
     abs_im_r <= magnitude_t'(shift_im_r[0][CORR_W-1] ? -shift_im_r[0] : shift_im_r[0]);
   end
 
-  // exponent
-  always_ff @(posedge i_clk) begin
-    int length;
-    length = bit_length(abs_re_r | abs_im_r);
-    exp_r[2]   <= (length > MAG_W) ? exp_t'(length - MAG_W) : '0;
-    abs_re_d_r <= abs_re_r;
-    abs_im_d_r <= abs_im_r;
-  end
-
-  // mantissas and squares
-  always_ff @(posedge i_clk) begin
-    mag_re_r <= MAG_W'(abs_re_d_r >> exp_r[2]);
-    mag_im_r <= MAG_W'(abs_im_d_r >> exp_r[2]);
-    exp_r[3] <= exp_r[2];
-  end
+  // exponent, mantissas and squares
+  crb_align_metric #(
+      .ABS_W(CORR_W),
+      .MAG_W(MAG_W),
+      .EXP_W(EXP_W)
+  ) u_metric (
+      .i_clk      (i_clk),
+      .i_abs_re   (abs_re_r),
+      .i_abs_im   (abs_im_r),
+      .o_square_re(square_re),
+      .o_square_im(square_im),
+      .o_exp      (square_exp)
+  );
 
   always_ff @(posedge i_clk) begin
-    square_re_r <= mag_re_r * mag_re_r;
-    square_im_r <= mag_im_r * mag_im_r;
-    exp_r[4]    <= exp_r[3];
-  end
-
-  always_ff @(posedge i_clk) begin
-    metric_r     <= metric_t'(square_re_r) + metric_t'(square_im_r);
-    metric_exp_r <= exp_r[4];
+    metric_r     <= metric_t'(square_re) + metric_t'(square_im);
+    metric_exp_r <= square_exp;
   end
 
   // first largest lag and its neighbours

@@ -48,17 +48,6 @@ module crb_align_refine
   typedef logic [PRODUCT_W-1:0] product_abs_t;
   typedef logic [1:0] point_t;
 
-  function automatic int bit_length(logic [CORR_W-1:0] value);
-    int length;
-    length = 0;
-    for (int b = 0; b < CORR_W; b++) begin
-      if (value[b]) begin
-        length = b + 1;
-      end
-    end
-    return length;
-  endfunction
-
   logic                        busy_r;
   logic         [  STEP_W-1:0] step_r;
   logic                        done_r;
@@ -101,13 +90,9 @@ module crb_align_refine
   point_t                      mag_point_r;
   product_abs_t                mag_re_r;
   product_abs_t                mag_im_r;
-  product_abs_t                mag_re_d_r;
-  product_abs_t                mag_im_d_r;
-  logic         [   EXP_W-1:0] mag_exp_r    [   2:4];
-  logic         [   MAG_W-1:0] mant_re_r;
-  logic         [   MAG_W-1:0] mant_im_r;
-  logic         [ 2*MAG_W-1:0] square_re_r;
-  logic         [ 2*MAG_W-1:0] square_im_r;
+  logic         [ 2*MAG_W-1:0] square_re;
+  logic         [ 2*MAG_W-1:0] square_im;
+  logic         [   EXP_W-1:0] square_exp;
   point_t                      mag_slot_r   [   1:4];
   logic         [         4:1] mag_valid_r;
   logic         [METRIC_W-1:0] metric_r     [POINTS];
@@ -168,7 +153,7 @@ module crb_align_refine
     end
     if (busy_r && step_r == STEP_W'(SHIFT_STEP)) begin
       int length;
-      length = bit_length(norm_or_r);
+      length = bit_length(64'(norm_or_r));
       shift_r <= (length > MAG_W) ? SHIFT_W'(length - MAG_W) : '0;
     end
   end
@@ -274,30 +259,23 @@ module crb_align_refine
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    int length;
-    length = bit_length(CORR_W'(mag_re_r | mag_im_r));
-    mag_exp_r[2] <= (length > MAG_W) ? EXP_W'(length - MAG_W) : '0;
-    mag_re_d_r   <= mag_re_r;
-    mag_im_d_r   <= mag_im_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    mant_re_r    <= MAG_W'(mag_re_d_r >> mag_exp_r[2]);
-    mant_im_r    <= MAG_W'(mag_im_d_r >> mag_exp_r[2]);
-    mag_exp_r[3] <= mag_exp_r[2];
-  end
-
-  always_ff @(posedge i_clk) begin
-    square_re_r  <= mant_re_r * mant_re_r;
-    square_im_r  <= mant_im_r * mant_im_r;
-    mag_exp_r[4] <= mag_exp_r[3];
-  end
+  crb_align_metric #(
+      .ABS_W(PRODUCT_W),
+      .MAG_W(MAG_W),
+      .EXP_W(EXP_W)
+  ) u_metric (
+      .i_clk      (i_clk),
+      .i_abs_re   (mag_re_r),
+      .i_abs_im   (mag_im_r),
+      .o_square_re(square_re),
+      .o_square_im(square_im),
+      .o_exp      (square_exp)
+  );
 
   always_ff @(posedge i_clk) begin
     if (mag_valid_r[4]) begin
-      metric_r[mag_slot_r[4]] <= METRIC_W'(square_re_r) + METRIC_W'(square_im_r);
-      exp_r[mag_slot_r[4]]    <= mag_exp_r[4];
+      metric_r[mag_slot_r[4]] <= METRIC_W'(square_re) + METRIC_W'(square_im);
+      exp_r[mag_slot_r[4]]    <= square_exp;
     end
   end
 

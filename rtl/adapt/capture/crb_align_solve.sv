@@ -74,17 +74,6 @@ module crb_align_solve
     endcase
   endfunction
 
-  function automatic int bit_length(logic [CROSS_W-1:0] value);
-    int length;
-    length = 0;
-    for (int b = 0; b < CROSS_W; b++) begin
-      if (value[b]) begin
-        length = b + 1;
-      end
-    end
-    return length;
-  endfunction
-
   logic                        busy_r;
   op_t                         op_r;
   logic      [            4:0] step_r;
@@ -243,8 +232,10 @@ module crb_align_solve
         negative_im_r <= i_cross_im[CROSS_W-1];
       end
       OP_NORM: begin
+        logic [CROSS_W-1:0] joined;
         int length;
-        length = bit_length(abs_re_r | abs_im_r | CROSS_W'(i_tx_power) | CROSS_W'(i_obs_power));
+        joined = abs_re_r | abs_im_r | CROSS_W'(i_tx_power) | CROSS_W'(i_obs_power);
+        length = bit_length(64'(joined));
         shift_r <= (length > NORM_W) ? SHIFT_W'(length - NORM_W) : '0;
       end
       OP_SHIFT: begin

@@ -3,6 +3,7 @@ crb_capture.sv
 crb_align_interp_pkg.sv
 crb_align_corr_lane.sv
 crb_align_corr.sv
+crb_align_metric.sv
 crb_align_peak.sv
 crb_align_refine.sv
 crb_align_fine.sv
