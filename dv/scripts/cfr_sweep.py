@@ -12,6 +12,7 @@ from multiprocessing import Pool
 import numpy as np
 
 sys.path.insert(0, os.path.dirname(os.path.abspath(__file__)))
+import cfr_reference  # noqa: E402
 import gen_cfr_pulse  # noqa: E402
 import ofdm_metrics  # noqa: E402
 
@@ -20,6 +21,8 @@ PAPR_TARGET_DB = 7.5
 EVM_TARGET_PCT = 2.0
 # cfr noise is kept 10 dB under the 48 dBc linearization target, so it adds under 0.5 dB there
 ACLR_FLOOR_DB = 58.0
+# levels of the trade-off between out-of-channel noise and EVM
+TRADE_OFF_ACLR_DB = [55.0, 50.0, 45.0]
 CENTRES_HZ = [-50.01e6, 50.01e6]
 OCCUPIED_HZ = 98.28e6
 CHANNEL_HZ = 100e6
@@ -48,7 +51,7 @@ def write_pulse(work, point):
         gen_cfr_pulse.write_words(handle, gen_cfr_pulse.quantize(pulse), note)
 
 
-def run_point(job):
+def run_point(job, interpolated=False):
     tool, work, stimulus, ideal_path, rms, point = job
     tag = "_".join(f"{v}" for v in point.values()).replace(",", "-")
     pulse_path = pulse_file(work, point)
@@ -61,7 +64,10 @@ def run_point(job):
          "--window", str(point["window"]), "--generators", str(point["generators"])],
         check=True, capture_output=True, text=True)
     stats = json.loads(result.stdout)
-    figures = ofdm_metrics.measure(ofdm_metrics.load_signal(out_path), np.load(ideal_path))
+    signal = ofdm_metrics.load_signal(out_path)
+    figures = ofdm_metrics.measure(signal, np.load(ideal_path))
+    if interpolated:
+        figures["papr_x4_db"] = float(cfr_reference.papr_interpolated(signal))
     os.remove(out_path)
     return {**point, "thresh_lsb": thresholds, **figures,
             "dropped": [s["dropped"] for s in stats["stages"]]}
@@ -83,6 +89,10 @@ def main():
     parser.add_argument("--first-extra-db", default="0",
                         help="raises the first stage above the descending schedule")
     parser.add_argument("--generators", default="8,0")
+    parser.add_argument("--trade-off-weights", default="",
+                        help="least-squares pulses for the ACLR trade-off, window 16 and 8 generators only")
+    parser.add_argument("--reference", action="store_true", help="also run the ideal in-band references")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count())
     args = parser.parse_args()
 
     os.makedirs(args.work, exist_ok=True)
@@ -91,7 +101,7 @@ def main():
     ideal_path = os.path.join(args.stimulus_dir, "ideal.npz")
 
     def floats(text):
-        return [float(v) for v in text.split(",")]
+        return [float(v) for v in text.split(",") if v]
 
     pulses = [{"design": "kaiser", "beta": beta, "bw_scale": scale}
               for beta, scale in itertools.product(floats(args.betas), floats(args.bw_scales))]
@@ -105,12 +115,20 @@ def main():
         points.append({"thresh_db": [round(last + 2 * step + extra, 4), round(last + step, 4), last],
                        "window": window, **pulse, "generators": generators})
 
+    trade_off = [{"design": "ls", "out_weight": weight} for weight in floats(args.trade_off_weights)]
+    for last, step, extra, pulse in itertools.product(floats(args.last_db), floats(args.step_db),
+                                                      floats(args.first_extra_db), trade_off):
+        point = {"thresh_db": [round(last + 2 * step + extra, 4), round(last + step, 4), last],
+                 "window": 16, **pulse, "generators": 8}
+        if point not in points:
+            points.append(point)
+
     for point in points:
         if not os.path.exists(pulse_file(args.work, point)):
             write_pulse(args.work, point)
 
     jobs = [(args.tool, args.work, stimulus, ideal_path, rms, p) for p in points]
-    with Pool(os.cpu_count()) as pool:
+    with Pool(args.jobs) as pool:
         results = pool.map(run_point, jobs)
 
     with open(os.path.join(args.work, "sweep.json"), "w") as handle:
@@ -123,16 +141,52 @@ def main():
               f"{r['evm_pct'][1]:5.2f} {r['evm_raw_pct'][0]:5.2f} {r['evm_raw_pct'][1]:5.2f} {r['aclr_db']:5.1f} "
               f"{r['dropped']}")
 
-    eligible = [r for r in results if r["papr_db"] <= PAPR_TARGET_DB and r["aclr_db"] >= ACLR_FLOOR_DB
-                and r["generators"] > 0]
-    if not eligible:
+    def best_at(floor):
+        eligible = [r for r in results if r["papr_db"] <= PAPR_TARGET_DB and r["aclr_db"] >= floor
+                    and r["generators"] > 0]
+        return min(eligible, key=lambda r: max(r["evm_pct"])) if eligible else None
+
+    best = best_at(ACLR_FLOOR_DB)
+    if best is None:
         print("no point reaches the PAPR target")
         return 1
-    best = min(eligible, key=lambda r: max(r["evm_pct"]))
     verdict = "meets" if max(best["evm_pct"]) <= EVM_TARGET_PCT else "misses"
     print(f"best with 8 generators: {json.dumps(best)}")
     print(f"the best point {verdict} the EVM target of {EVM_TARGET_PCT}% at PAPR <= {PAPR_TARGET_DB} dB")
-    return 0
+
+    status = 0
+    summary = {"aclr_floor": {}}
+    print(f"peak cancellation with 8 generators at PAPR <= {PAPR_TARGET_DB} dB, best point per CFR-added ACLR floor")
+    print("ACLR floor  pulse             thresh_db            win  PAPR   at 4x  EVM %          ACLR   dropped")
+    for floor in [ACLR_FLOOR_DB] + TRADE_OFF_ACLR_DB:
+        point = best_at(floor)
+        if point is None:
+            print(f"{floor:10.1f}  no point")
+            status = 1
+            continue
+        keys = ("thresh_db", "window", "design", "beta", "bw_scale", "out_weight", "generators")
+        again = run_point((args.tool, args.work, stimulus, ideal_path, rms,
+                           {k: point[k] for k in keys if k in point}), interpolated=True)
+        summary["aclr_floor"][str(floor)] = again
+        print(f"{floor:10.1f}  {pulse_name(again):17s} {','.join(f'{t:.2f}' for t in again['thresh_db']):20s} "
+              f"{again['window']:3d}  {again['papr_db']:5.3f}  {again['papr_x4_db']:5.3f}  "
+              f"{again['evm_pct'][0]:5.2f} / {again['evm_pct'][1]:5.2f}  {again['aclr_db']:5.1f}  {again['dropped']}")
+
+    if args.reference:
+        reference, failed = cfr_reference.run(args.stimulus_dir, cfr_reference.SWEEP_DB, cfr_reference.SEARCH_STEPS,
+                                              os.path.join(args.work, "reference.json"))
+        summary["reference"] = reference
+        if failed:
+            status = 1
+        else:
+            bound = min(max(reference[key]["evm_pct"]) for key in cfr_reference.IN_BAND_KEYS)
+            verdict = "above" if bound > EVM_TARGET_PCT else "at or under"
+            print(f"lowest in-band reference EVM at PAPR <= {PAPR_TARGET_DB} dB: {bound:.2f}%, {verdict} the "
+                  f"target of {EVM_TARGET_PCT}%")
+
+    with open(os.path.join(args.work, "summary.json"), "w") as handle:
+        json.dump(summary, handle, indent=1)
+    return status
 
 
 if __name__ == "__main__":

@@ -82,9 +82,11 @@ cfr-bound: $(CFR_BUILD)/target/Vcrb_cfr_target_top $(CFR_BUILD)/crb_float_cfr_ru
 	$(if $(RESULT_FILE),echo "$$line" > $(RESULT_FILE);) \
 	[ $$failed -eq 0 ]
 
-# the sweep that chose the operating point, outside CI
+# the sweep that chose the operating point, the ACLR trade-off and the in-band references, outside CI
+# because it needs about six minutes on one core
 cfr-sweep: $(CFR_BUILD)/crb_float_cfr_run
 	$(PYTHON) dv/scripts/gen_ofdm.py --out $(CFR_BUILD)/sweep >/dev/null
 	$(PYTHON) dv/scripts/cfr_sweep.py --tool $(CFR_BUILD)/crb_float_cfr_run --stimulus-dir $(CFR_BUILD)/sweep \
 	  --work $(CFR_BUILD)/sweep/points --last-db 7.41,7.43,7.45,7.47 --step-db 0,0.05,0.1 --first-extra-db 0,0.4 \
-	  --windows 8,16 --betas 3 --bw-scales 1.0,1.01 --out-weights 10,25,30 --generators 8,0
+	  --windows 8,16 --betas 3 --bw-scales 1.0,1.01 --out-weights 10,25,30 --generators 8,0 \
+	  --trade-off-weights 3.5,4,4.5,5,6,7,8,10,12,14,16,18 --reference --jobs $(or $(JOBS),3)
