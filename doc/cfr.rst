@@ -477,3 +477,197 @@ Ports
 
 Parameters are ``STAGE`` (0 to 2), written into the drop record, and
 ``NUM_GENERATORS`` (1 to 8).
+
+Crest-factor results
+--------------------
+
+The requirement asks for a PAPR of at most 7.5 dB at 0.01 % CCDF with a
+CFR-added EVM of at most 2.0 % rms per carrier on a two-carrier 100 + 100 MHz
+NR signal with 256QAM. The stimulus of ``gen_ofdm.py`` places the two carriers
+at -50.01 and +50.01 MHz, each with 3276 subcarriers of 30 kHz. It uses seed
+20261220 and two slots (28 symbols, 737,280 samples at 737.28 Msps) at an rms
+level 15 dB below full scale, and its own PAPR is 9.65 dB. ``make cfr-target``
+and ``make cfr-sweep`` run on this same record.
+
+Measurement
+~~~~~~~~~~~
+
+The PAPR is the 1 - 10^-4 quantile of the sample power over the whole record,
+cyclic prefixes included, divided by the mean power. It is taken on the
+737.28 Msps samples with no further interpolation. The carriers span
+198.3 MHz, so the sample rate is 3.7 times the occupied span.
+
+The EVM of a carrier is taken in the FFT window of every symbol (the useful
+part, without the cyclic prefix). Each of the 3276 occupied subcarriers is
+equalized with one least-squares complex gain over all 28 symbols and compared
+with its transmitted 256QAM value. The CFR-added ACLR is the power of the
+weaker carrier against the stronger of the two 100 MHz adjacent channels
+outside the outer carriers, in the same FFT windows. The 16-bit stimulus
+alone has 0.004 % EVM and 88.8 dB ACLR.
+
+Peak cancellation
+~~~~~~~~~~~~~~~~~
+
+Every pulse below is the least-squares design of ``gen_cfr_pulse.py`` for the
+carrier plan. With the centre tap held at 1.0, it has the least spectral
+energy weighted by 1 over the occupied 98.28 MHz of each carrier, by 0 over
+the guard bands inside the two channels and by the out-of-channel weight
+``w`` everywhere else. A lower ``w`` moves more of the cancellation noise out
+of the channels, where it costs no EVM but lowers the ACLR.
+``make cfr-sweep`` runs the floating-point twin with eight generators, a
+window of 16 and ``w`` from 3.5 to 30, over the threshold schedule (last
+stage 7.41 to 7.47 dB over the input rms, steps of 0 to 0.1 dB between
+stages, the first stage optionally 0.4 dB higher). It also runs a window of 8
+and Kaiser-windowed pulses. For each ACLR floor the table gives, among all of
+its points with eight generators, the one with the lowest EVM whose PAPR is
+at most 7.5 dB and whose CFR-added ACLR is at or above the floor. The 58 dB
+floor keeps the CFR noise 10 dB under the 48 dBc linearization target, and
+its point is the operating point of ``make cfr-target``.
+
+.. list-table:: Peak cancellation at PAPR 7.5 dB
+   :header-rows: 1
+   :widths: 16 10 22 12 12 16 12
+
+   * - ACLR floor
+     - ``w``
+     - Thresholds (dB over rms)
+     - PAPR (dB)
+     - PAPR at 4x (dB)
+     - EVM per carrier (%)
+     - ACLR (dB)
+   * - 58 dB, RTL (``cfr-target``)
+     - 25
+     - 7.95, 7.50, 7.45
+     - 7.50
+     - not measured
+     - 2.59 / 2.58
+     - 59.4
+   * - 58 dB, twin
+     - 25
+     - 7.95, 7.50, 7.45
+     - 7.50
+     - 7.55
+     - 2.59 / 2.58
+     - 59.4
+   * - 55 dB, twin
+     - 14
+     - 7.85, 7.45, 7.45
+     - 7.49
+     - 7.54
+     - 2.48 / 2.48
+     - 55.1
+   * - 50 dB, twin
+     - 7
+     - 7.83, 7.43, 7.43
+     - 7.49
+     - 7.53
+     - 2.31 / 2.31
+     - 50.1
+   * - 45 dB, twin
+     - 3.5
+     - 7.45, 7.45, 7.45
+     - 7.48
+     - 7.54
+     - 2.07 / 2.06
+     - 45.4
+
+Every point of the table has a window of 16 and drops no peak. The PAPR at
+4x is measured on the output interpolated by four through a zero-padded FFT
+of the whole record and is given for comparison only.
+
+In-band references
+~~~~~~~~~~~~~~~~~~
+
+Three references in the floating-point twin (``cfr_reference.py``, run by
+``make cfr-sweep``) show how far a CFR can go when its correction, the output
+minus the input, stays on the occupied subcarriers of each carrier. They work
+on the useful part of every symbol and rebuild each cyclic prefix from it, so
+the output is again a CP-OFDM signal and the prefix samples obey the same
+limit as the samples they copy.
+
+Clip and filter
+  Every sample is clipped to the threshold magnitude. The clipping noise of
+  each symbol is transformed, every bin outside the occupied subcarriers is
+  set to zero, and the rest is added back. There is no pulse, window or
+  generator limit. The passes repeat until the PAPR improves by less than
+  0.0001 dB from one pass to the next.
+
+Least noise
+  The correction of least energy that keeps every sample at or under the
+  threshold. It is found with Dykstra's alternating projection between the
+  peak-limited signals and the input plus an occupied-subcarrier correction,
+  which converges to the point of both sets closest to the input. It stops
+  when no sample is more than a relative 10^-4 (0.0009 dB) over the
+  threshold.
+
+Least noise with allowance
+  As above, but the largest input samples are left free, as many as the
+  0.01 % level allows (73 samples, prefix copies counted). The free samples
+  are chosen by size only, so this figure is not shown to be the least.
+
+The threshold of each reference is found by eight bisection steps between 7.3
+and 7.6 dB over the input rms, as the highest whose 16-bit output has a PAPR
+of at most 7.5 dB.
+
+.. list-table:: In-band references at PAPR 7.5 dB (``make cfr-sweep``)
+   :header-rows: 1
+   :widths: 24 12 16 10 12 16 10
+
+   * - Reference
+     - Threshold (dB)
+     - Convergence
+     - PAPR (dB)
+     - PAPR at 4x (dB)
+     - EVM per carrier (%)
+     - ACLR (dB)
+   * - clip and filter
+     - 7.4570
+     - 27 passes, last 0.00009 dB
+     - 7.50
+     - 7.70
+     - 2.63 / 2.62
+     - 85.8
+   * - least noise
+     - 7.4582
+     - 168 iterations
+     - 7.50
+     - 7.72
+     - 2.61 / 2.60
+     - 85.8
+   * - least noise with allowance
+     - 7.4605
+     - 158 iterations
+     - 7.50
+     - 8.21
+     - 2.36 / 2.36
+     - 85.8
+   * - clip and filter over the whole channel width
+     - 7.4582
+     - 27 passes, last 0.00007 dB
+     - 7.50
+     - 7.70
+     - 2.58 / 2.58
+     - 85.8
+
+The correction of every in-band reference, in floating point before the
+16-bit rounding, has -327.7 dBc outside the occupied subcarriers in the
+measurement's FFT windows, and ``make cfr-sweep`` fails if it exceeds
+-100 dBc. The last row lets the correction into the guard bands inside the
+two channels. It gives -49.4 dBc in the same check, and ``make cfr-sweep``
+also fails if the check does not see it. The ACLR of the references is that
+of the 16-bit rounding of their output.
+
+The references limit the samples only and let the waveform between samples
+rise, which peak cancellation does not (its detector also searches the
+midpoints). Their figures are therefore lower than they would be at the same
+PAPR after interpolation. The per-subcarrier equalizer lowers every figure by
+about 3 % of its value (least noise 2.69 % before equalization).
+
+None of the in-band references reaches 2.0 % at 7.5 dB on this signal. The
+lowest is 2.36 %, and 2.0 % would need 28 % less correction energy than that,
+so no CFR whose correction stays on the occupied subcarriers is expected to
+meet the target. Peak cancellation at 58 dB lies between the references,
+because the small part of its noise outside the occupied subcarriers costs no
+EVM. It reaches 2.07 % at 45.4 dB ACLR, and 2.0 % needs an ACLR under 45 dB,
+the limit for the radio. The crest-factor target is therefore listed as
+missed.

@@ -1356,6 +1356,18 @@ Results
      - 7.5 dB and 2.0 %
      - 7.50 dB and 2.59 % / 2.58 % (missed), ACLR 59.4 dB
      - ``cfr-target``
+   * - CFR-added EVM per carrier at 7.5 dB of the in-band references in the
+       floating-point twin (clip and filter, least noise, least noise with the
+       0.01 % allowance)
+     - 2.0 %
+     - 2.63 % / 2.62 %, 2.61 % / 2.60 %, 2.36 % / 2.36 % (above the target)
+     - ``cfr-sweep``
+   * - CFR-added EVM per carrier at 7.5 dB of peak cancellation in the twin,
+       for CFR-added ACLR of at least 55, 50 and 45 dB
+     - 2.0 %
+     - 2.48 % / 2.48 % at 55.1 dB, 2.31 % / 2.31 % at 50.1 dB, 2.07 % / 2.06 %
+       at 45.4 dB
+     - ``cfr-sweep``
    * - upconverter images and NCO spurs, RTL output of a 10.1 MHz tone on a 60 MHz NCO
      - 70 dB and 90 dB below the carrier
      - worst image -86.5 dBc, worst other spur -113.5 dBc
@@ -1366,6 +1378,8 @@ Results
      - ``duc-tables-check``
 
 The crest-factor target was attempted twice. The first sweep of thresholds, grouping window and windowed pulses reached 2.75 % EVM at 7.5 dB. The second tried least-squares pulse designs, threshold schedules and several hardware variants (an excess scale, more peaks per window, more stages, longer pulses, more generators) in the floating-point twin. The best configuration, a least-squares pulse that keeps the CFR-added ACLR at or above 58 dB, gives 2.59 %. Peak cancellation reaches 2.0 % at 7.5 dB only with a pulse whose out-of-channel energy lowers the ACLR to about 44 dB, which is under the 45 dB limit for the radio, so the target is listed as missed.
+
+The third attempt bounded what any CFR can reach on this signal. Three ideal references in the floating-point twin (iterated clip and filter onto the occupied subcarriers, the least-energy correction on those subcarriers that limits every sample, and the same with the largest samples left free within the 0.01 % allowance) give 2.63 %, 2.61 % and 2.36 % at 7.5 dB. None reaches 2.0 %, so the miss does not belong to the implementation, and the RTL figure of 2.59 % lies between them. Peak cancellation reaches 2.48 %, 2.31 % and 2.07 % for a CFR-added ACLR of 55, 50 and 45 dB. The method, the convergence and the self-check of the references are given in the CFR chapter, section Crest-factor results.
 
 Coverage
 --------
