@@ -45,6 +45,47 @@ Complex PaModel::step(Complex x) {
   return y;
 }
 
+namespace {
+
+// Saleh's travelling-wave tube AM/AM shape, normalized to unit small-signal gain
+constexpr double SALEH_BETA = 1.1517;
+
+
+}  // namespace
+
+Complex WienerPaModel::curve(double magnitude) {
+  const double r = magnitude / SATURATION;
+  const double gain = 1.0 / (1.0 + SALEH_BETA * r * r);
+  const double turn = -0.6 * r * r + 0.35 * r * r * r;
+  return std::polar(gain, turn);
+}
+
+void WienerPaModel::reset() {
+  input_.fill(Complex(0, 0));
+  envelope_.fill(0.0);
+  output_.fill(Complex(0, 0));
+}
+
+Complex WienerPaModel::step(Complex x) {
+  for (int q = INPUT_TAPS - 1; q > 0; q--) input_[q] = input_[q - 1];
+  input_[0] = x;
+  Complex v(0, 0);
+  for (int q = 0; q < INPUT_TAPS; q++) v += INPUT_FILTER[q] * input_[q];
+
+  // the envelope term sees only past samples
+  for (int q = ENVELOPE_TAPS; q > 0; q--) envelope_[q] = envelope_[q - 1];
+  envelope_[0] = std::norm(v) / (SATURATION * SATURATION);
+  double lagging = 0.0;
+  for (int q = 0; q < ENVELOPE_TAPS; q++) lagging += ENVELOPE_WEIGHTS[q] * envelope_[q + 1];
+  const Complex z = v * curve(std::abs(v)) * (1.0 + ENVELOPE_GAIN * lagging);
+
+  for (int q = OUTPUT_TAPS - 1; q > 0; q--) output_[q] = output_[q - 1];
+  output_[0] = z;
+  Complex y(0, 0);
+  for (int q = 0; q < OUTPUT_TAPS; q++) y += OUTPUT_FILTER[q] * output_[q];
+  return y;
+}
+
 void ObsLoop::configure(Complex gain, double delay) {
   gain_ = gain;
   delay_ = std::max(delay, double(FIR_TAPS / 2));
@@ -143,7 +184,7 @@ ObsConfig::ObsConfig() {
 }
 
 ObsFrontEnd::ObsFrontEnd(int chains, const ObsConfig &config)
-    : chains_(chains), pa_(size_t(chains)), loop_(size_t(chains)) {
+    : chains_(chains), pa_(size_t(chains)), wiener_(size_t(chains)), loop_(size_t(chains)) {
   configure(config);
 }
 
@@ -158,6 +199,7 @@ void ObsFrontEnd::configure(const ObsConfig &config) {
 
 void ObsFrontEnd::reset() {
   for (auto &pa : pa_) pa.reset();
+  for (auto &pa : wiener_) pa.reset();
   for (auto &loop : loop_) loop.reset();
   switch_.reset(0);
   tdata_ = 0;
@@ -174,7 +216,8 @@ void ObsFrontEnd::step(const uint64_t *dac_beat, const bool *dac_taken, int chai
       const Iq sample = unpack_iq(uint32_t(dac_beat[c] >> (32 * lane)));
       const Complex x = dac_taken[c] ? Complex(sample.i, sample.q) / 32768.0 : Complex(0, 0);
       pa_in_[c][lane] = x;
-      pa_out_[c][lane] = pa_[size_t(c)].step(x);
+      pa_out_[c][lane] =
+          config_.pa_kind == PaKind::WIENER ? wiener_[size_t(c)].step(x) : pa_[size_t(c)].step(x);
       observed[lane][c] = loop_[size_t(c)].step(pa_out_[c][lane]);
     }
   }

@@ -45,6 +45,39 @@ private:
   std::array<Complex, TAPS> history_{};
 };
 
+// Wiener-Hammerstein power amplifier on DAC full scale: an input match filter, a Saleh
+// AM/AM curve with a cubic AM/PM, an envelope term that lags the signal by one to four
+// samples (bias network) and an output match filter.
+class WienerPaModel {
+public:
+  static constexpr int INPUT_TAPS = 4;
+  static constexpr int ENVELOPE_TAPS = 4;
+  static constexpr int OUTPUT_TAPS = 3;
+
+  // input magnitude that the Saleh curve takes as 1, which puts the uncorrected ACLR on
+  // the closed-loop stimulus at about 33 dBc
+  static constexpr double SATURATION = 1.18;
+
+  static constexpr std::array<Complex, INPUT_TAPS> INPUT_FILTER{
+      {{1.0, 0.0}, {0.062, -0.078}, {-0.041, -0.017}, {0.007, 0.019}}};
+  static constexpr std::array<double, ENVELOPE_TAPS> ENVELOPE_WEIGHTS{{0.4, 0.3, 0.2, 0.1}};
+  static constexpr Complex ENVELOPE_GAIN{0.17, -0.18};
+  static constexpr std::array<Complex, OUTPUT_TAPS> OUTPUT_FILTER{{{1.0, 0.0}, {-0.05, 0.035}, {0.018, 0.01}}};
+
+  void reset();
+  Complex step(Complex x);
+
+  // the static curve alone, for the self-test
+  static Complex curve(double magnitude);
+
+private:
+  std::array<Complex, INPUT_TAPS> input_{};
+  std::array<double, ENVELOPE_TAPS + 1> envelope_{};
+  std::array<Complex, OUTPUT_TAPS> output_{};
+};
+
+enum class PaKind { POLYNOMIAL, WIENER };
+
 // PA output to the observation port of one chain: complex loop gain and a delay of
 // delay samples (integer and fractional part), at least FIR_TAPS / 2
 class ObsLoop {
@@ -113,6 +146,7 @@ private:
 // the PAs of every chain, their loops, the switch and the ADC, clocked like the top
 struct ObsConfig {
   PaModel::Coefficients pa = PaModel::reference();
+  PaKind pa_kind = PaKind::POLYNOMIAL;
   Complex loop_gain[NUM_CHAINS_MAX];
   double loop_delay[NUM_CHAINS_MAX];
   double switch_tau = 256;
@@ -154,6 +188,7 @@ private:
   int chains_;
   ObsConfig config_;
   std::vector<PaModel> pa_;
+  std::vector<WienerPaModel> wiener_;
   std::vector<ObsLoop> loop_;
   RfSwitch switch_;
   ObsAdc adc_;

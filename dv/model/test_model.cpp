@@ -830,6 +830,44 @@ void test_rf() {
         "rf: PA compresses and turns the phase at the CFR peak level",
         format("%.2f dB and %.3f rad at magnitude 0.45", compression, turn));
 
+  // Wiener-Hammerstein PA: a small impulse passes both match filters in turn
+  WienerPaModel wiener;
+  wiener.reset();
+  double worst_wiener_tap = 0.0;
+  const int span = WienerPaModel::INPUT_TAPS + WienerPaModel::OUTPUT_TAPS - 1;
+  for (int n = 0; n < span + 2; ++n) {
+    const Complex y = wiener.step(n == 0 ? Complex(1e-6, 0) : Complex(0, 0));
+    Complex expect(0, 0);
+    for (int q = 0; q < WienerPaModel::OUTPUT_TAPS; ++q)
+      if (n - q >= 0 && n - q < WienerPaModel::INPUT_TAPS)
+        expect += WienerPaModel::OUTPUT_FILTER[size_t(q)] * WienerPaModel::INPUT_FILTER[size_t(n - q)] * 1e-6;
+    worst_wiener_tap = std::max(worst_wiener_tap, std::abs(y - expect) / 1e-6);
+  }
+  check(worst_wiener_tap < 1e-4, "rf: Wiener-Hammerstein PA impulse response is the product of its match filters",
+        format("worst relative error %.2e", worst_wiener_tap));
+
+  // a step shows the curve alone in its first sample and the lagging envelope term once settled
+  const double level = 0.45;
+  wiener.reset();
+  const Complex first = wiener.step(Complex(level, 0));
+  Complex settled(0, 0);
+  for (int n = 0; n < 16; ++n) settled = wiener.step(Complex(level, 0));
+  Complex input_sum(0, 0), output_sum(0, 0);
+  double weight_sum = 0.0;
+  for (const Complex &tap : WienerPaModel::INPUT_FILTER) input_sum += tap;
+  for (const Complex &tap : WienerPaModel::OUTPUT_FILTER) output_sum += tap;
+  for (double weight : WienerPaModel::ENVELOPE_WEIGHTS) weight_sum += weight;
+  const Complex v = input_sum * level;
+  const double drive = std::norm(v) / (WienerPaModel::SATURATION * WienerPaModel::SATURATION);
+  const Complex expect_settled = output_sum * v * WienerPaModel::curve(std::abs(v)) *
+                                 (1.0 + WienerPaModel::ENVELOPE_GAIN * weight_sum * drive);
+  const Complex expect_first = level * WienerPaModel::curve(level);
+  const double step_error = std::max(std::abs(first - expect_first), std::abs(settled - expect_settled));
+  const double wiener_compression = 20 * std::log10(std::abs(settled / v) / std::abs(output_sum));
+  check(step_error < 1e-12 && wiener_compression < -0.3,
+        "rf: Wiener-Hammerstein PA step, curve alone in the first sample, lagging envelope term once settled",
+        format("worst error %.2e, %.2f dB compression at magnitude %.2f", step_error, wiener_compression, level));
+
   // observation loop: gain and fractional delay on tones across the band
   double worst_loop = 0.0;
   for (double delay : {16.0, 41.37, 60.5, 77.93}) {
