@@ -63,8 +63,9 @@ include dv/coverage/coverage.mk
 # every suite writes one "N passed, N failed" line into its results file; suites that share a build
 # run one after the other in a group, and at most $(JOBS) groups run at a time, the longest first, so
 # that no run is starved into its wall-clock limit on a small machine
-TEST_GROUPS := adapt-target tb-throughput tb-smoke,stats-smoke tb-test,stats-test,duc-spectrum \
-  cfr-unit,cfr-target,cfr-bound accum-unit,solver-unit duc-tables-check,tables-check,model-test,dpd-unit,oc-unit
+TEST_GROUPS := adapt-target adapt-target-seed2 adapt-target-wiener tb-throughput tb-smoke,stats-smoke \
+  tb-test,stats-test,duc-spectrum cfr-unit,cfr-target,cfr-bound accum-unit,solver-unit \
+  duc-tables-check,tables-check,model-test,dpd-unit,oc-unit
 comma := ,
 TEST_SUITES := $(subst $(comma), ,$(TEST_GROUPS))
 

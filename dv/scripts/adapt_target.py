@@ -29,6 +29,8 @@ ITERATION_CLOCKS = 150000
 UNCORRECTED_DB = 33.0
 UNCORRECTED_TOLERANCE_DB = 1.5
 TARGET_NAME = "adapt-linearization"
+# seed 1 keeps the default carrier data of gen_carriers.py
+STIMULUS_SEED_BASE = 20261220
 
 
 def load(path):
@@ -141,7 +143,9 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--tb", required=True, help="shipped testbench binary")
     parser.add_argument("--work", required=True)
-    parser.add_argument("--seed", type=int, default=1)
+    parser.add_argument("--seed", type=int, default=1, help="testbench seed, and carrier data seed above the base")
+    parser.add_argument("--pa", choices=("polynomial", "wiener"), default="polynomial", help="testbench PA model")
+    parser.add_argument("--target-name", default=TARGET_NAME, help="name of the run in the known-issues list")
     parser.add_argument("--pulse", required=True, help="CFR pulse of the operating point")
     parser.add_argument("--known-issues", default="")
     parser.add_argument("--result-file", default="")
@@ -157,11 +161,12 @@ def main():
         for old in glob.glob(os.path.join(args.work, "chain*_iter*.bin")):
             os.remove(old)
         subprocess.run([sys.executable, os.path.join(here, "gen_carriers.py"), "--out",
-                        os.path.join(args.work, "stimulus")], check=True, stdout=subprocess.DEVNULL)
+                        os.path.join(args.work, "stimulus"), "--seed", str(STIMULUS_SEED_BASE + args.seed)],
+                       check=True, stdout=subprocess.DEVNULL)
         with open(log_path, "w") as log:
             run = subprocess.run([args.tb, "+test=adapt_target", f"+seed={args.seed}", "+verilator+rand+reset+2",
                                   "+stimulus=" + os.path.join(args.work, "stimulus"), "+record=" + args.work,
-                                  "+pulse=" + args.pulse],
+                                  "+pulse=" + args.pulse, "+pa=" + args.pa],
                                  stdout=log, stderr=subprocess.STDOUT)
         with open(log_path) as log:
             text = log.read()
@@ -223,8 +228,8 @@ def main():
     known = 0
     if failed and args.known_issues and os.path.exists(args.known_issues):
         with open(args.known_issues) as handle:
-            if any(line.startswith(f"target|{TARGET_NAME}|") for line in handle):
-                print(f"adapt-target: {failed} misses listed as a known issue ({TARGET_NAME})")
+            if any(line.startswith(f"target|{args.target_name}|") for line in handle):
+                print(f"adapt-target: {failed} misses listed as a known issue ({args.target_name})")
                 known, failed = failed, 0
 
     # a testbench or self-check failure is never a listed miss
