@@ -587,6 +587,9 @@ struct AlignSeen {
   double tx_rms = 0.0;
   double obs_rms = 0.0;
   double band = 0.0;
+  // delay and gain of the PA's best linear fit, added to the loop's
+  double pa_delay = 0.0;
+  crb::Complex pa_gain{1.0, 0.0};
 
   int reason() const { return (result & (1u << 5)) ? int((result >> 8) & 0xfu) : -1; }
   double delay() const { return 64.0 * lag + frac; }
@@ -639,11 +642,64 @@ double true_peak(const AlignCase &k) { return PATH_SAMPLES + k.loop_delay - 2.0 
 
 crb::Complex true_gain(Env &env, const AlignCase &k) { return k.loop_gain * env.obs.config().adc_gain; }
 
-// noise-like two-carrier traffic, a PA without memory, single mode on every chain, interrupts on
-void align_setup(Env &env) {
+enum class AlignPa { LINEAR, MEMORY, WIENER };
+
+// The PA of a capture's TX buffer, replayed from rest, fitted as g x(n - tau) by the least error over
+// delays within one sample, first in steps of 1/16 and then of 1/1024 sample.
+void fit_pa(const crb::ObsConfig &config, const std::vector<crb::Iq> &tx, double *delay, crb::Complex *gain) {
+  const int BULK = crb::ObsLoop::FIR_TAPS / 2;
+  const size_t first = 64;
+  std::vector<crb::Complex> x(tx.size()), y(tx.size());
+  crb::PaModel polynomial(config.pa);
+  crb::WienerPaModel wiener;
+  wiener.reset();
+  for (size_t n = 0; n < tx.size(); n++) {
+    x[n] = crb::Complex(tx[n].i, tx[n].q) / 32768.0;
+    y[n] = config.pa_kind == crb::PaKind::WIENER ? wiener.step(x[n]) : polynomial.step(x[n]);
+  }
+  auto error = [&](double tau, crb::Complex *best_gain) {
+    crb::ObsLoop shift;
+    shift.configure(crb::Complex(1.0, 0.0), BULK + 2.0 + tau);
+    std::vector<crb::Complex> moved(x.size());
+    for (size_t n = 0; n < x.size(); n++) moved[n] = shift.step(x[n]);
+    crb::Complex cross(0.0, 0.0);
+    double power = 0.0;
+    for (size_t n = first; n + BULK + 2 < x.size(); n++) {
+      cross += y[n] * std::conj(moved[n + BULK + 2]);
+      power += std::norm(moved[n + BULK + 2]);
+    }
+    const crb::Complex g = cross / power;
+    double sum = 0.0;
+    for (size_t n = first; n + BULK + 2 < x.size(); n++) sum += std::norm(y[n] - g * moved[n + BULK + 2]);
+    *best_gain = g;
+    return sum;
+  };
+  double best = -1.0, best_error = 0.0;
+  crb::Complex g;
+  for (double step : {1.0 / 16.0, 1.0 / 1024.0}) {
+    const double centre = best < -0.5 ? 0.0 : best;
+    const double span = step == 1.0 / 16.0 ? 1.0 : 1.0 / 16.0;
+    for (double tau = centre - span; tau <= centre + span + 1e-9; tau += step) {
+      crb::Complex trial;
+      const double e = error(tau, &trial);
+      if (best < -0.5 || e < best_error) {
+        best_error = e;
+        best = tau;
+        g = trial;
+      }
+    }
+  }
+  *delay = best;
+  *gain = g;
+}
+
+// noise-like two-carrier traffic, single mode on every chain, interrupts on; a PA without memory
+// unless a memory PA is asked for
+void align_setup(Env &env, AlignPa pa = AlignPa::LINEAR) {
   traffic(env, ALIGN_AMPLITUDE);
   crb::ObsConfig config = env.obs.config();
-  config.pa = crb::PaModel::linear();
+  if (pa == AlignPa::LINEAR) config.pa = crb::PaModel::linear();
+  if (pa == AlignPa::WIENER) config.pa_kind = crb::PaKind::WIENER;
   env.obs.configure(config);
   env.apb_write_ok(ADAPT_CTRL, MODE_SINGLE);
   env.apb_write_ok(ADAPT_ENABLE, (1u << CHAINS) - 1u);
@@ -691,6 +747,8 @@ AlignSeen align_run(Env &env, const AlignCase &k, uint32_t peak_min) {
   seen.tx_rms = rms(engine.tx_buffer());
   seen.obs_rms = rms(engine.obs_buffer());
   seen.band = occupied_band(engine.tx_buffer());
+  if (config.pa_kind == crb::PaKind::WIENER || config.pa != crb::PaModel::linear())
+    fit_pa(config, engine.tx_buffer(), &seen.pa_delay, &seen.pa_gain);
   return seen;
 }
 
@@ -698,21 +756,24 @@ AlignSeen align_run(Env &env, const AlignCase &k, uint32_t peak_min) {
 // alignment check ends on the low peak check (reason 5) with no alignment flag. The delay is held to
 // the chapter's accuracy only inside its conditions, and printed otherwise.
 int align_judge(Env &env, int index, const AlignCase &k, const AlignSeen &seen, bool check_gain) {
-  const double peak = true_peak(k);
+  const double peak = true_peak(k) + seen.pa_delay;
   const double error = seen.delay() - 64.0 * peak;
   const double twin_error = 64.0 * (seen.twin_lag - peak);
   const crb::Complex inverse(seen.gain_i / 16384.0, seen.gain_q / 16384.0);
-  const double gain_error = std::abs(inverse * true_gain(env, k) - 1.0);
-  const double twin_gain_error = std::abs(seen.twin_gain / true_gain(env, k) - 1.0);
+  const crb::Complex gain = true_gain(env, k) * seen.pa_gain;
+  const double gain_error = std::abs(inverse * gain - 1.0);
+  const double twin_gain_error = std::abs(seen.twin_gain / gain - 1.0);
   const int coarse = int(std::lround(peak));
   const bool stated = coarse >= REFINED_FIRST && coarse <= REFINED_LAST && seen.tx_rms >= RMS_LOW &&
                       seen.tx_rms <= RMS_HIGH && seen.obs_rms >= RMS_LOW && seen.obs_rms <= RMS_HIGH &&
                       seen.band >= BAND_LOW && seen.band <= BAND_HIGH;
   std::printf("case %2d chain %d: true peak %9.4f, lag %3d frac %2d, error %+6.2f/64%s, twin %+6.3f/64, "
-              "gain %7d %7d error %.4f, twin %.4f, v_peak %d over %.1f, rms %.0f %.0f, band %.3f, flags %d%d%d, result %08x\n",
+              "gain %7d %7d error %.4f, twin %.4f, v_peak %d over %.1f, rms %.0f %.0f, band %.3f, flags %d%d%d, "
+              "result %08x, PA delay %+.4f gain %.4f %+.4f\n",
               index, k.chain, peak, seen.lag, seen.frac, error, stated ? "" : " (not stated)", twin_error,
               seen.gain_i, seen.gain_q, gain_error, twin_gain_error, seen.v_peak, seen.v_largest, seen.tx_rms,
-              seen.obs_rms, seen.band, seen.gain_sat, seen.quality_low, seen.lag_edge, seen.result);
+              seen.obs_rms, seen.band, seen.gain_sat, seen.quality_low, seen.lag_edge, seen.result, seen.pa_delay,
+              seen.pa_gain.real(), seen.pa_gain.imag());
   int failures = 0;
   auto expect = [&](bool condition, const std::string &what) {
     if (condition) return;
@@ -733,11 +794,9 @@ int align_judge(Env &env, int index, const AlignCase &k, const AlignSeen &seen, 
   return failures;
 }
 
-}  // namespace
-
 // fractional loop delays over the whole step, both ends included, with known gains on every chain
-TestRegistrar align_frac_sweep("align_frac_sweep", 1500000, [](Env &env) {
-  align_setup(env);
+void frac_sweep(Env &env, AlignPa pa) {
+  align_setup(env, pa);
   const int CASES = 20;
   int failures = 0;
   for (int index = 0; index < CASES; index++) {
@@ -749,11 +808,11 @@ TestRegistrar align_frac_sweep("align_frac_sweep", 1500000, [](Env &env) {
     failures += align_judge(env, index, k, align_run(env, k, 0xffff), true);
   }
   env.check(failures == 0, format("%d checks failed over %d delays", failures, CASES));
-});
+}
 
 // peak lags on the window edges and beyond report poor alignment, lags just inside do not
-TestRegistrar align_lag_edges("align_lag_edges", 1000000, [](Env &env) {
-  align_setup(env);
+void lag_edges(Env &env, AlignPa pa) {
+  align_setup(env, pa);
   int failures = 0;
   auto judge_poor = [&](int index, const AlignCase &k, bool edge) {
     const AlignSeen seen = align_run(env, k, 0x1000);
@@ -762,7 +821,7 @@ TestRegistrar align_lag_edges("align_lag_edges", 1000000, [](Env &env) {
                 seen.result);
     bool good = seen.reason() == 7 && int(seen.result & 3u) == k.chain && (seen.quality_low || seen.lag_edge);
     if (edge) {
-      const int expected_lag = int(std::lround(true_peak(k)));
+      const int expected_lag = int(std::lround(true_peak(k) + seen.pa_delay));
       good = good && seen.lag_edge && seen.lag == expected_lag && seen.frac == 0;
     }
     if (!good) {
@@ -798,11 +857,11 @@ TestRegistrar align_lag_edges("align_lag_edges", 1000000, [](Env &env) {
   int index = 6;
   for (const AlignCase &k : inside) failures += align_judge(env, index++, k, align_run(env, k, 0xffff), true);
   env.check(failures == 0, format("%d checks failed", failures));
-});
+}
 
 // the inverse gain over magnitude and phase, and limited parts beyond 8
-TestRegistrar align_gains("align_gains", 800000, [](Env &env) {
-  align_setup(env);
+void gains(Env &env, AlignPa pa) {
+  align_setup(env, pa);
   int failures = 0;
   const crb::Complex gains[] = {{1.0, 0.0}, {0.0, 0.9}, {-0.8, 0.0}, {0.35, -0.35}, {0.2, 0.0}};
   int index = 0;
@@ -817,7 +876,7 @@ TestRegistrar align_gains("align_gains", 800000, [](Env &env) {
     const AlignCase k{index % CHAINS, 52.5, std::polar(0.1, degrees * M_PI / 180.0), 0};
     const AlignSeen seen = align_run(env, k, 0xffff);
     failures += align_judge(env, index, k, seen, false);
-    const crb::Complex inverse = 16384.0 / true_gain(env, k);
+    const crb::Complex inverse = 16384.0 / (true_gain(env, k) * seen.pa_gain);
     const bool real_over = std::abs(inverse.real()) > 131071.0;
     const int limited = real_over ? seen.gain_i : seen.gain_q;
     const double free_part = real_over ? inverse.imag() : inverse.real();
@@ -832,7 +891,24 @@ TestRegistrar align_gains("align_gains", 800000, [](Env &env) {
     index++;
   }
   env.check(failures == 0, format("%d checks failed", failures));
-});
+}
+
+}  // namespace
+
+TestRegistrar align_frac_sweep("align_frac_sweep", 1500000, [](Env &env) { frac_sweep(env, AlignPa::LINEAR); });
+TestRegistrar align_lag_edges("align_lag_edges", 1000000, [](Env &env) { lag_edges(env, AlignPa::LINEAR); });
+TestRegistrar align_gains("align_gains", 800000, [](Env &env) { gains(env, AlignPa::LINEAR); });
+
+// the same cases through the memory PA models of the closed-loop targets, outside the conditions of the
+// chapter's accuracy; the delay and gain are judged against the loop's plus those of the PA's best
+// linear fit
+TestRegistrar align_frac_sweep_memory("align_frac_sweep_memory", 1500000,
+                                      [](Env &env) { frac_sweep(env, AlignPa::MEMORY); });
+TestRegistrar align_lag_edges_memory("align_lag_edges_memory", 1000000,
+                                     [](Env &env) { lag_edges(env, AlignPa::MEMORY); });
+TestRegistrar align_gains_memory("align_gains_memory", 800000, [](Env &env) { gains(env, AlignPa::MEMORY); });
+TestRegistrar align_frac_sweep_wiener("align_frac_sweep_wiener", 1500000,
+                                      [](Env &env) { frac_sweep(env, AlignPa::WIENER); });
 
 // a capture-only capture whose chain is reset during the capture: the engine drains without owning the
 // buffers, so the memory port is served from the end of the capture on
@@ -992,6 +1068,13 @@ TestRegistrar adapt_target("adapt_target", 6000000, [](Env &env) {
   if (pulse.empty()) pulse = "dv/tests/cases/cfr_pulse_2x100.hex";
   env.check(!stimulus.empty() && !record.empty(), "adapt_target needs +stimulus=DIR and +record=DIR");
   closed_loop_setup(env, stimulus, pulse);
+  const std::string pa = plusarg("pa");
+  env.check(pa.empty() || pa == "polynomial" || pa == "wiener", "+pa takes polynomial or wiener");
+  if (pa == "wiener") {
+    crb::ObsConfig config = env.obs.config();
+    config.pa_kind = crb::PaKind::WIENER;
+    env.obs.configure(config);
+  }
   env.run(20000);
 
   // a memory polynomial over three branches with data delays 0 to 2 and powers 0 to 4
