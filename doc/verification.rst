@@ -715,11 +715,19 @@ The observation path is made of testbench models (``crb_model_rf.h``).
 
    * - Model
      - Behavior
-   * - PA
+   * - PA, polynomial (default)
      - memory polynomial of three taps and powers 0 to 4 of the magnitude, tap 0
        fitted to a Rapp curve (smoothness 2, saturation 0.6 of full scale) with
        an AM/PM of r^2 / (1 + r^2) radians, about 33 dBc ACLR on the two-carrier
        stimulus after CFR
+   * - PA, Wiener-Hammerstein (``+pa=wiener``)
+     - four-tap input match filter, Saleh AM/AM curve r / (1 + 1.1517 r^2) with
+       r the magnitude over 1.18 of full scale, AM/PM of -0.6 r^2 + 0.35 r^3
+       radians, an envelope term (0.17 - 0.18j) times the weighted squared r of
+       the previous four samples (weights 0.4, 0.3, 0.2, 0.1), three-tap output
+       match filter (``WienerPaModel``). The scale 1.18 is its only value set
+       from the stimulus, for about 33 dBc ACLR on the same two-carrier stimulus
+       after CFR.
    * - observation loop
      - complex gain of 0.60 to 0.72 and a delay of 41.37 to 69.00 samples per
        chain, fractional part by a 32-tap Kaiser-windowed sinc
@@ -782,6 +790,12 @@ Test plan
    * - peak lags at, beyond and just inside the edges of the lag window
      - top: align_lag_edges
      - passing
+   * - the same delay, edge and gain cases through the polynomial PA, and the
+       delay sweep through the Wiener-Hammerstein PA, outside the chapter's
+       conditions (see below)
+     - top: align_frac_sweep_memory, align_lag_edges_memory,
+       align_gains_memory, align_frac_sweep_wiener
+     - passing, outside the chapter's conditions
    * - software swap still pending when the engine takes the bank completes
        with the software delays
      - top: swap_pending_enable
@@ -799,6 +813,12 @@ Test plan
    * - 48 dBc ACLR and -38 dB NMSE within five iterations, 150,000 clocks per
        iteration, every chain
      - ``make adapt-target`` (shipped build)
+     - see Results
+   * - the same on the carrier data of a second seed
+     - ``make adapt-target-seed2`` (shipped build)
+     - see Results
+   * - the same through the Wiener-Hammerstein PA
+     - ``make adapt-target-wiener`` (shipped build)
      - see Results
    * - two samples per clock per chain over 10^6 clocks with engine swaps,
        plan changes and TDD transitions
@@ -838,6 +858,43 @@ Results
      - at most 150,000
      - 89,427 to 89,755
      - ``adapt-target``
+   * - uncorrected ACLR, carrier data of the second seed, chains 0 to 3
+     - about 33 dBc
+     - 32.79, 32.91, 32.98, 32.78 dBc
+     - ``adapt-target-seed2``
+   * - ACLR after five iterations, second seed
+     - at least 48 dBc
+     - 59.61, 59.36, 56.83, 57.64 dBc (50.7 to 53.3 after the first)
+     - ``adapt-target-seed2``
+   * - NMSE after five iterations, second seed, after the best delay to 1/64
+       sample and complex gain
+     - at most -38 dB
+     - -48.70, -50.47, -47.37, -57.42 dB (after the best whole-sample delay
+       -34.98, -36.51, -38.72, -36.30 dB)
+     - ``adapt-target-seed2``
+   * - clocks from capture start to LUT swap, second seed, 20 iterations
+     - at most 150,000
+     - 89,427 to 89,755
+     - ``adapt-target-seed2``
+   * - uncorrected ACLR of the Wiener-Hammerstein PA, chains 0 to 3
+     - about 33 dBc
+     - 32.97, 32.96, 32.98, 32.94 dBc
+     - ``adapt-target-wiener``
+   * - ACLR after five iterations, Wiener-Hammerstein PA
+     - at least 48 dBc
+     - 53.38, 54.49, 54.32, 54.52 dBc (48.9 to 50.7 after the first)
+     - ``adapt-target-wiener``
+   * - NMSE after five iterations, Wiener-Hammerstein PA, after the best delay
+       to 1/64 sample and complex gain
+     - at most -38 dB
+     - -45.32, -46.12, -44.70, -47.66 dB (after the best whole-sample delay
+       -42.66, -46.11, -44.71, -47.66 dB)
+     - ``adapt-target-wiener``
+   * - clocks from capture start to LUT swap, Wiener-Hammerstein PA, 20
+       iterations
+     - at most 150,000
+     - 89,427 to 89,755
+     - ``adapt-target-wiener``
    * - samples per clock per chain over 10^6 clocks while the engine adapts
        every chain, plan changes every 1,000 to 3,000 clocks, TDD period
        15,000 clocks
@@ -868,6 +925,37 @@ model's own loop (``make model-test``, adapt loop) uses the same measurement
 and gives -31.5 dB before the first swap and -45.9, -46.6 and -47.1 dB after
 the following ones.
 
+Two more runs repeat the target with the same basis, thresholds and five
+iterations. ``make adapt-target-seed2`` draws the carrier data of both carriers
+from the next seed of ``gen_carriers.py`` and runs the testbench on seed 2.
+``make adapt-target-wiener`` keeps the first seed and replaces the PA with the
+Wiener-Hammerstein model, whose memory lies partly outside the basis: the
+envelope term multiplies the current sample by the squared magnitudes of the
+previous four, and the match filters place part of the memory before and
+part after the curve. Both meet every figure. The Wiener-Hammerstein PA
+settles about 5 dB lower in ACLR (53.4 to 54.5 dBc). Its best delay is 65
+samples on chains 1 to 3 and 64.98 samples on chain 0, so its NMSE after the
+best whole-sample delay stays within 2.7 dB of the judged figure.
+
+The alignment accuracy of the Capture and alignment engines chapter holds for
+y[n] = g x[n - d] with 1.5 LSB of observation noise, so a PA with memory and
+distortion lies outside its conditions. The variants align_frac_sweep_memory,
+align_lag_edges_memory and align_gains_memory run the cases of the alignment
+tests through the polynomial PA, and align_frac_sweep_wiener runs the delay
+sweep through the Wiener-Hammerstein PA. The chapter states that the group
+delay of the PA's linear response is part of the estimate, so each test fits
+the PA alone as g x(n - tau), replaying the TX buffer of the capture through a
+fresh copy of the PA model and searching tau within one sample in steps of
+1/1,024, and judges the delay and the inverse gain against the loop's values
+plus tau and times g. The limits, the other conditions (peak lag 6 to 249,
+2,000 to 8,000 LSB rms, occupied bandwidth 0.25 to 0.3) and every flag check
+are those of the tests without memory. Every variant passes. The fit gives tau
+of 0.029 to 0.030 sample and g of 1.034 + 0.025j through the polynomial PA,
+and tau of -0.006 sample and g of 0.964 - 0.055j through the
+Wiener-Hammerstein PA. The largest delay error inside the other conditions is
+0.49/64 sample through the polynomial PA and 0.48/64 sample through the
+Wiener-Hammerstein PA, and the largest gain error is 0.0036.
+
 Faults found
 ~~~~~~~~~~~~
 
@@ -895,8 +983,10 @@ Not run
 ~~~~~~~
 
 The engine tests run with one seed each (enable_clear with two). Statistics
-and protection tests are not part of these suites. The closed loop runs on one
-stimulus seed and one PA model.
+and protection tests are not part of these suites. The closed loop runs on two
+carrier data seeds through the polynomial PA and on the first seed through
+the Wiener-Hammerstein PA. The second seed through the Wiener-Hammerstein PA,
+other carrier plans and other CFR operating points are not run.
 
 Statistics and protection at the top level
 ------------------------------------------
@@ -1330,6 +1420,15 @@ Results
      - at most 150,000
      - 89,427 to 89,755
      - ``adapt-target``
+   * - the same three figures on the carrier data of a second seed
+     - 48 dBc, -38 dB, 150,000
+     - 56.83 to 59.61 dBc, -47.37 to -57.42 dB, 89,427 to 89,755
+     - ``adapt-target-seed2``
+   * - the same three figures through the Wiener-Hammerstein PA (uncorrected
+       32.94 to 32.98 dBc)
+     - 48 dBc, -38 dB, 150,000
+     - 53.38 to 54.52 dBc, -44.70 to -47.66 dB, 89,427 to 89,755
+     - ``adapt-target-wiener``
    * - CFR output bound on every valid sample, three seeds of eight slots
      - no sample over
      - none of 26,542,116
@@ -1443,7 +1542,59 @@ The shipped build runs on one simulation thread. Verilator's worker threads wait
      - not measured
      - the machine was shared during the whole session
 
+The closed-loop runs on the second seed and through the Wiener-Hammerstein PA
+and the four alignment variants were added after the runs above, so neither
+figure includes them. Each closed-loop run is a test group of its own and runs
+beside the other groups. Their times were measured on this machine while
+other work kept about 20 runnable processes on its eight cores, so the
+wall times are four to six times the CPU times and only the CPU times carry
+over to CI.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Run
+     - CPU time, two runs
+     - Wall time, loaded machine
+     - Suite or group
+   * - ``make adapt-target``
+     - 297.4 s, 344.6 s
+     - 1,327 s, 1,554 s
+     - own group
+   * - ``make adapt-target-seed2``
+     - 303.7 s, 342.1 s
+     - 1,362 s, 1,586 s
+     - own group
+   * - ``make adapt-target-wiener``
+     - 293.3 s, 318.3 s
+     - 1,069 s, 1,692 s
+     - own group
+   * - align_frac_sweep_memory
+     - 150.5 s, 157.1 s
+     - 566 s, 786 s
+     - ``tb-test``
+   * - align_lag_edges_memory
+     - 110.1 s, 111.1 s
+     - 482 s, 565 s
+     - ``tb-test``
+   * - align_gains_memory
+     - 55.9 s, 58.9 s
+     - 117 s, 327 s
+     - ``tb-test``
+   * - align_frac_sweep_wiener
+     - 153.5 s, 164.6 s
+     - 571 s, 843 s
+     - ``tb-test``
+
+The additions come to 18 to 19 minutes of CPU time, or about 2.5 minutes of
+wall time when spread over eight cores. On two cores, where the groups run two
+at a time, the two new closed-loop groups take 5 to 6 minutes side by side
+and the four tests add about 4 minutes to ``tb-test``, so the two-core run
+grows by about 10 minutes. These are estimates from the CPU times, because
+``.ci/run`` was not rerun.
+
 Not run
 -------
 
-Layout (``make pnr``) covers 4 of the 53 units of the design, and the gate-level simulation of the synthesized netlist from X is not built. The shipped-size closed loop runs one stimulus seed on one PA model.
+Layout (``make pnr``) covers 4 of the 53 units of the design, and the gate-level simulation of the synthesized netlist from X is not built. The shipped-size closed loop runs two carrier data seeds through the polynomial PA model and one through the Wiener-Hammerstein PA model, all on one carrier plan and CFR operating point.
