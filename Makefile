@@ -48,6 +48,7 @@ elab:
 	$(YOSYS) -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 
 include dv/model/model.mk
+include dv/macros/macros.mk
 include dv/unit/cfr/cfr.mk
 include dv/unit/dpd/dpd.mk
 include dv/tb/tb.mk
