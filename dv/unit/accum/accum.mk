@@ -8,7 +8,7 @@ ACCUM_UNIT_SOURCES := rtl/pkg/crb_pkg.sv rtl/pkg/crb_adapt_pkg.sv $(wildcard rtl
 	$(wildcard $(dir $(ACCUM_UNIT_FILELIST))*.sv) $(ACCUM_UNIT_FILELIST) \
 	$(wildcard dv/unit/accum/*.sv dv/unit/accum/*.cpp dv/unit/accum/*.h) \
 	dv/model/crb_model_accum.cpp dv/model/crb_model_accum.h dv/model/crb_float_adapt.cpp \
-	dv/model/crb_float_adapt.h dv/model/crb_model_stream.h
+	dv/model/crb_float_adapt.h dv/model/crb_model_stream.h $(RAM_DEPS)
 
 .PHONY: accum-unit accum-unit-build
 
@@ -21,7 +21,7 @@ $(ACCUM_UNIT_BINARY): $(ACCUM_UNIT_SOURCES)
 	$(VERILATOR) --cc --exe --build -j $(or $(JOBS),2) $(VERILATOR_CXX) --assert --x-initial unique --x-assign unique -Wno-fatal \
 	  --top-module crb_accum_unit_top --Mdir $(@D) -o accum_unit_tb \
 	  -CFLAGS "-std=c++17 -I$(abspath dv/model) -I$(abspath dv/unit/accum)" \
-	  rtl/pkg/crb_pkg.sv rtl/pkg/crb_adapt_pkg.sv $(wildcard rtl/common/*.sv) -F $(ACCUM_UNIT_FILELIST) \
+	  rtl/pkg/crb_pkg.sv rtl/pkg/crb_adapt_pkg.sv $(wildcard rtl/common/*.sv) -F $(ACCUM_UNIT_FILELIST) $(RAM_VFLAGS) \
 	  dv/unit/accum/crb_accum_unit_top.sv $(abspath dv/unit/accum/accum_unit_tb.cpp) \
 	  $(abspath dv/model/crb_model_accum.cpp) $(abspath dv/model/crb_float_adapt.cpp) $(if $(COVERAGE),$(COV_VFLAGS_ADD) $(COV_HOOK_SV) $(@D)/coverage_bind.sv $(COV_HOOK_CPP))
 
@@ -30,3 +30,9 @@ accum-unit:
 	-$(MAKE) -f $(firstword $(MAKEFILE_LIST)) -k --no-print-directory accum-unit-build
 	python3 dv/unit/dpd/run_unit.py --suite accum-unit --jobs $(or $(JOBS),2) \
 	  $(if $(RESULT_FILE),--result-file $(RESULT_FILE)) $(ACCUM_UNIT_BINARY)
+
+# the unit bench again with CRB_ASAP7_MACROS and the macro models, in a build folder of its own
+.PHONY: accum-unit-macros
+
+accum-unit-macros:
+	$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) accum-unit ACCUM_UNIT_BUILD=$(BUILD)/accum_unit_macros RAM_VFLAGS="$(MACRO_VFLAGS)"

@@ -10,7 +10,7 @@ CFR_BUILD_FAILED := 0 passed, 1 failed
 .PHONY: cfr-unit cfr-unit-build cfr-target cfr-bound cfr-sweep
 
 CFR_UNIT_DEPS := dv/unit/cfr/tb_cfr.cpp dv/unit/cfr/crb_cfr_tb_top.sv dv/model/crb_model_cfr.cpp \
-  dv/model/crb_model_cfr.h $(wildcard rtl/cfr/*.sv) rtl/pkg/crb_pkg.sv rtl/pkg/crb_rsqrt_seed_pkg.sv
+  dv/model/crb_model_cfr.h $(wildcard rtl/cfr/*.sv) rtl/pkg/crb_pkg.sv rtl/pkg/crb_rsqrt_seed_pkg.sv $(RAM_DEPS)
 
 # stage 0 at the shipped size, and the last stage with two generators
 CFR_STAGE_8 := 0
@@ -20,7 +20,7 @@ $(CFR_BUILD)/unit_g8/Vcrb_cfr_tb_top $(CFR_BUILD)/unit_g2/Vcrb_cfr_tb_top: $(CFR
 	mkdir -p $(@D)
 	$(if $(COVERAGE),$(call cov_bind,crb_cfr_tb_top,$(@D)))
 	$(VERILATOR) $(CFR_VFLAGS) -Mdir $(@D) --top-module crb_cfr_tb_top -GNUM_GENERATORS=$* -GSTAGE=$(CFR_STAGE_$*) \
-	  $(CFR_RTL) dv/unit/cfr/crb_cfr_tb_top.sv \
+	  $(CFR_RTL) $(RAM_VFLAGS) dv/unit/cfr/crb_cfr_tb_top.sv \
 	  $(abspath dv/unit/cfr/tb_cfr.cpp) $(abspath dv/model/crb_model_cfr.cpp) $(if $(COVERAGE),$(COV_VFLAGS_ADD) $(COV_HOOK_SV) $(@D)/coverage_bind.sv $(COV_HOOK_CPP)) > $(@D)/build.log 2>&1 \
 	  || { tail -30 $(@D)/build.log; exit 1; }
 
@@ -90,3 +90,9 @@ cfr-sweep: $(CFR_BUILD)/crb_float_cfr_run
 	  --work $(CFR_BUILD)/sweep/points --last-db 7.41,7.43,7.45,7.47 --step-db 0,0.05,0.1 --first-extra-db 0,0.4 \
 	  --windows 8,16 --betas 3 --bw-scales 1.0,1.01 --out-weights 10,25,30 --generators 8,0 \
 	  --trade-off-weights 3.5,4,4.5,5,6,7,8,10,12,14,16,18 --reference --jobs $(or $(JOBS),3)
+
+# the unit benches again with CRB_ASAP7_MACROS and the macro models, in a build folder of their own
+.PHONY: cfr-unit-macros
+
+cfr-unit-macros:
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) cfr-unit CFR_BUILD=$(BUILD)/cfr_macros RAM_VFLAGS="$(MACRO_VFLAGS)"
