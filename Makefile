@@ -58,6 +58,7 @@ include dv/scripts/duc.mk
 include dv/unit/oc/oc.mk
 include dv/unit/accum/accum.mk
 include dv/unit/solver/solver.mk
+include dv/unit/ram/ram.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 
