@@ -66,7 +66,8 @@ include dv/coverage/coverage.mk
 # run one after the other in a group, and at most $(JOBS) groups run at a time, the longest first, so
 # that no run is starved into its wall-clock limit on a small machine
 TEST_GROUPS := adapt-target adapt-target-seed2 adapt-target-wiener tb-throughput tb-smoke,stats-smoke \
-  tb-test,stats-test,duc-spectrum cfr-unit,cfr-target,cfr-bound accum-unit,solver-unit \
+  tb-test,stats-test,duc-spectrum tb-test-macros cfr-unit,cfr-target,cfr-bound accum-unit,solver-unit \
+  accum-unit-macros,cfr-unit-macros,dpd-unit-macros,solver-unit-macros,ram-unit-macros \
   duc-tables-check,tables-check,model-test,dpd-unit,oc-unit
 comma := ,
 TEST_SUITES := $(subst $(comma), ,$(TEST_GROUPS))
@@ -82,12 +83,12 @@ test-group-%:
 	    || echo "$$suite: exit status $$?" >> $(RESULTS)/$$suite.log; } 2> $(RESULTS)/$$suite.time; \
 	done
 
-# Verilator's own make joins the job server of the build step, so the two top-level builds share
+# Verilator's own make joins the job server of the build step, so the three top-level builds share
 # $(JOBS) compile jobs
 test:
 	rm -rf $(RESULTS)
 	mkdir -p $(RESULTS)
-	$(MAKE) --no-print-directory -j$(JOBS) tb-build-reduced tb-build-shipped > $(RESULTS)/tb-build.log 2>&1 \
+	$(MAKE) --no-print-directory -j$(JOBS) tb-build-reduced tb-build-shipped tb-build-macros > $(RESULTS)/tb-build.log 2>&1 \
 	  || { tail -40 $(RESULTS)/tb-build.log; echo "tb-build: exit status 1" >> $(RESULTS)/tb-build.log; }
 	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-group-,$(TEST_GROUPS))
 	status=0; \
