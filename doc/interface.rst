@@ -1467,3 +1467,128 @@ clock that decides it.
      - The read returns the value held in the apply clock.
    * - APB write to a RW register and no hardware source
      - Only software writes these registers, so no conflict arises.
+
+Memories
+--------
+
+Every memory of the block is a ``crb_ram_1rw`` (one port) or a
+``crb_ram_1r1w`` (one read and one write port) of ``WORDS`` words of
+``WIDTH`` bits. Both run on the block clock and are not reset.
+
+.. list-table:: Wrapper ports
+   :header-rows: 1
+   :widths: 20 14 66
+
+   * - Port
+     - Wrapper
+     - Function
+   * - ``i_en``
+     - 1rw
+     - access in this clock
+   * - ``i_we``
+     - 1rw
+     - the access writes ``i_wdata`` to ``i_addr``, otherwise it reads
+       ``i_addr``
+   * - ``i_re``, ``i_raddr``
+     - 1r1w
+     - read in this clock, and its address
+   * - ``i_we``, ``i_waddr``, ``i_wdata``
+     - 1r1w
+     - write in this clock, its address and data
+   * - ``i_wmask``
+     - 1r1w
+     - a set bit writes the bit of ``i_wdata``, a clear bit keeps the stored
+       bit
+   * - ``o_rdata``
+     - both
+     - the word read in the previous clock
+
+``o_rdata`` is defined only in the clock after a read. After a clock with no
+read, and after a write clock of ``crb_ram_1rw``, it is undefined, so a user
+takes the word in the clock after its read. A read and a write of one word in
+the same clock of ``crb_ram_1r1w`` gives undefined read data and is not
+allowed. Addresses must be below ``WORDS``. The wrappers assert the address
+ranges and the read and write collision.
+
+Macro mapping
+~~~~~~~~~~~~~
+
+Synthesis defines ``CRB_ASAP7_MACROS``, which maps each wrapper to the ASAP7
+memory macros. A ``crb_ram_1rw`` of 256 x 32 is one ``fakeram7_256x32`` and a
+``crb_ram_1r1w`` of 128 x 64 is one ``fakeregfile_128x64``. Any other memory
+of at most 4,096 bits is built from flip-flops. Every larger memory is a grid
+of one macro type in rows and columns.
+
+A one-port grid deeper than 1,024 words uses ``fakeram7_2048x39``. A shallower
+one takes, of ``fakeram7_256x32``, ``fakeram7_128x64``, ``fakeram7_256x256``
+and ``fakeram7_64x256``, the macro whose grid has the least Liberty area, the
+first in that order on a tie. With the ASAP7 areas the last two never win for
+any shape, because one ``fakeram7_256x256`` is larger than eight
+``fakeram7_256x32`` and one ``fakeram7_64x256`` is larger than four
+``fakeram7_128x64``. A two-port grid always uses ``fakeregfile_128x64``.
+
+A grid of macros of ``D`` words and ``B`` bits has ceil(``WORDS`` / ``D``)
+rows and ceil(``WIDTH`` / ``B``) columns. The low log2(``D``) address bits
+address every macro and the bits above them select the row. Only the macros of
+the selected row are enabled, for a read and for a write alike. Write data
+and, for the two-port grid, the write mask are extended with zeros to the
+width of the columns, so the padding bits of a word are never written in the
+two-port grid. The row of a read is registered with the read, and ``o_rdata``
+is the low ``WIDTH`` bits of that row's macros, so the read latency is one
+clock as without the macros.
+
+.. list-table:: Memories of the shipped design with CRB_ASAP7_MACROS
+   :header-rows: 1
+   :widths: 30 16 12 30 12
+
+   * - Memory
+     - Wrapper
+     - Words x bits
+     - Mapping
+     - Instances
+   * - capture TX and observation buffers
+     - ``crb_ram_1rw``
+     - 8,192 x 64
+     - grid of ``fakeram7_2048x39``, 4 rows, 2 columns, 14 padding bits
+     - 2
+   * - accumulator problem memory
+     - ``crb_ram_1rw``
+     - 324 x 96
+     - grid of ``fakeram7_256x32``, 2 rows, 3 columns
+     - 1
+   * - LUT bank copies
+     - ``crb_ram_1rw``
+     - 256 x 32
+     - ``fakeram7_256x32``
+     - 192
+   * - CFR pulse software copy
+     - ``crb_ram_1rw``
+     - 256 x 32
+     - ``fakeram7_256x32``
+     - 12
+   * - CFR generator banks
+     - ``crb_ram_1r1w``
+     - 128 x 64
+     - ``fakeregfile_128x64``
+     - 96
+   * - CFR stage delay line
+     - ``crb_ram_1r1w``
+     - 128 x 64
+     - ``fakeregfile_128x64``
+     - 12
+   * - solver working matrix, upper bits
+     - ``crb_ram_1r1w``
+     - 128 x 64
+     - ``fakeregfile_128x64``
+     - 3
+   * - solver working matrix, lower bits
+     - ``crb_ram_1r1w``
+     - 384 x 8
+     - flip-flops
+     - 1
+
+The depths and widths come from package constants, so the reduced
+simulation builds have the same memory shapes in fewer instances. Without
+``CRB_ASAP7_MACROS`` every memory is a flip-flop array that returns the old
+word on a write clock and holds ``o_rdata`` until the next read. No user may
+rely on either.

@@ -34,9 +34,14 @@ Testbenches
    * - solver
      - ``crb_solver`` against its bit-exact model and ``numpy.linalg.lstsq``, the testbench holding the problem memory
      - shipped size
+   * - RAM wrappers
+     - ``crb_ram_1rw`` and ``crb_ram_1r1w`` on the macro models against a reference memory
+     - ten shapes, see Memory macros
    * - proofs
      - SymbiYosys on the counter, the actuator's bank ownership, the engine's ownership handshake and the memory port's order, each with a simulation twin
      - small sizes, see Formal proofs
+
+The top-level, CFR stage, DPD actuator, accumulator and solver benches are also built on the ASAP7 macro models (Memory macros).
 
 Every testbench runs with assertions on and from random initial state (``--x-initial unique``, ``+verilator+rand+reset+2``) on fixed seeds. An RTL assertion fails the test in which it fires, and so does the cycle watchdog. Each suite ends with one ``N passed, N failed`` line. A failing test that stays in a suite is listed in the known-issues list of the test folder and is reported without failing the run.
 
@@ -77,6 +82,9 @@ Test plan
      - passing
    * - AXI bursts of every type and length, every error response
      - top: axi_bursts, axi_errors
+     - passing
+   * - memories as synthesized: row select, read latency, padding and write mask of every grid shape, the macros without a grid, no use of undefined read data
+     - ram-unit-macros (every test); cfr-unit-macros, dpd-unit-macros, accum-unit-macros, solver-unit-macros (every test of their suites); tb-test-macros
      - passing
    * - full reset in mid-traffic, accesses in the first clock after it
      - top: reset_midtraffic; unit: CFR reset_mid_traffic, DPD reset, conditioner reset
@@ -1387,6 +1395,236 @@ Not run
 
 Placement and routing of every unit above the four that ``make pnr`` lays out, hold repair in the CFR stages, and a flat timing of the whole design.
 
+Memory macros
+-------------
+
+Synthesis maps the RAM wrappers to the ASAP7 memory macros as the interface
+specification gives in Memories, and every simulation build above uses the
+flip-flop arrays instead. The macro builds define ``CRB_ASAP7_MACROS`` as
+synthesis does and add simulation models of the macros from ``dv/macros``, so
+the grids, the direct macro instances and the users of both are simulated as
+they ship.
+
+Models
+~~~~~~
+
+The models are written from the Liberty and LEF views of the platform. The
+behavioural Verilog shipped with the platform is not used. Its one-port models
+OR the write data into the stored word, and its ``fakeregfile_128x64`` has the
+pins of a one-port memory, neither of which the views support.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 26 52
+
+   * - Macros
+     - Pins
+     - Behaviour
+   * - ``fakeram7_2048x39``, ``fakeram7_256x32``, ``fakeram7_128x64``,
+       ``fakeram7_256x256``, ``fakeram7_64x256``
+     - ``clk``, ``ce_in``, ``we_in``, ``addr_in``, ``wd_in``, ``rd_out``
+     - With ``ce_in`` high a clock writes the whole word (``we_in`` high) or
+       reads it onto ``rd_out`` after the edge. There is no write mask.
+   * - ``fakeregfile_128x64``
+     - ``rclk``, ``ren_in``, ``raddr_in``, ``rdata_out``, ``wclk``,
+       ``wen_in``, ``waddr_in``, ``wdata_in``, ``wmask_in``
+     - A read with ``ren_in`` high appears on ``rdata_out`` after the edge. A
+       write with ``wen_in`` high writes the bits whose ``wmask_in`` bit is
+       set. Both clocks are the block clock.
+
+The views give the read data only for a read. After a write clock of a one-port
+macro, after a clock with ``ce_in`` or ``ren_in`` low, and for a read of the
+word that the register file writes in the same clock, the models return new
+random bits in every such clock. Two-state simulation has no X, and random data
+make a user that depends on such a word fail the bit-exact comparison. The views
+give ``wmask_in`` no polarity. The model writes on a set bit, as the wrapper's
+``i_wmask`` does.
+
+Builds
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 30
+
+   * - Make target
+     - Bench and tests
+     - Memories on macros
+   * - ``cfr-unit-macros``
+     - CFR stage bench, every test of ``cfr-unit`` on both builds
+     - generator banks and delay line (``fakeregfile_128x64``), pulse
+       software copy (``fakeram7_256x32``)
+   * - ``dpd-unit-macros``
+     - DPD actuator bench, every test of ``dpd-unit`` on the 12, 3 and 1
+       branch builds
+     - LUT bank copies (``fakeram7_256x32``)
+   * - ``accum-unit-macros``
+     - accumulator bench, every test of ``accum-unit``
+     - problem memory (grid of ``fakeram7_256x32``)
+   * - ``solver-unit-macros``
+     - solver bench, every test of ``solver-unit``
+     - working matrix (``fakeregfile_128x64``)
+   * - ``tb-test-macros``
+     - reduced top level, the tests of ``dv/tb/tests_macros.txt``
+     - every memory of the design
+   * - ``ram-unit-macros``
+     - the wrappers alone, one test per shape below, against a reference
+       memory
+     - the shapes below
+
+Every unit and top-level test compares the RTL with the same bit-exact model
+as on the flip-flop builds. The RAM wrapper bench writes every word once,
+then drives about 30,000 clocks of random reads and writes (for the register
+file also random masks) and compares every defined read with its own copy of
+the memory. It reads nothing that the models leave undefined. A test needs
+10,000 checked reads to pass.
+
+Shapes
+~~~~~~
+
+The shipped design was elaborated with ``CRB_ASAP7_MACROS`` with Yosys
+(``read_slang --keep-hierarchy``), which gave the memories of the table in the
+interface specification, 337 macros in all. The depths and widths are package
+constants, so the reduced top level and the unit benches build every memory at
+its shipped shape, and no build at another depth was needed. The reduced macro
+build was checked to hold the same two grids.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 30 34
+
+   * - Shape
+     - Memories
+     - Builds that reach it
+   * - grid of ``fakeram7_2048x39``, 4 rows, 2 columns, 14 padding bits
+       (8,192 x 64)
+     - capture TX and observation buffers
+     - ``tb-test-macros``, ``ram-unit-macros`` (capture_8192x64)
+   * - grid of ``fakeram7_256x32``, 2 rows, 3 columns (324 x 96)
+     - accumulator problem memory
+     - ``accum-unit-macros``, ``tb-test-macros``, ``ram-unit-macros``
+       (problem_324x96)
+   * - one ``fakeram7_256x32`` (256 x 32)
+     - LUT bank copies, CFR pulse software copy
+     - ``dpd-unit-macros``, ``cfr-unit-macros``, ``tb-test-macros``,
+       ``ram-unit-macros`` (direct_1rw_256x32)
+   * - one ``fakeregfile_128x64`` (128 x 64)
+     - CFR generator banks and delay line, solver working matrix
+     - ``cfr-unit-macros``, ``solver-unit-macros``, ``tb-test-macros``,
+       ``ram-unit-macros`` (direct_1r1w_128x64)
+   * - flip-flops (384 x 8)
+     - solver working matrix, lower bits
+     - every solver and top-level build
+
+The shipped design has no two-port grid and no one-port grid of a single row,
+of ``fakeram7_128x64`` or with padding words only. ``ram-unit-macros`` reaches
+these as well: padded_1rw_300x70 (grid of ``fakeram7_256x32``, 2 rows, 3
+columns, 26 padding bits), row_1rw_2024x39 (one row of ``fakeram7_2048x39``),
+grid_1rw_100x64 (one ``fakeram7_128x64``), rows_1r1w_256x64 (2 rows, 1
+column), padded_1r1w_200x100 (2 rows, 2 columns, 28 padding bits) and
+row_1r1w_64x100 (1 row, 2 columns). No grid can use ``fakeram7_256x256`` or
+``fakeram7_64x256`` (interface specification, Memories), so their models are
+in no build.
+
+The reduced top-level suite takes 28 min of CPU time on the macro build (all
+73 tests passed, ``dv/tb/tests_reduced.txt`` run on the macro build by hand),
+too much to add to CI. ``tb-test-macros`` runs seven of its tests instead:
+capture_checks, one whole iteration through capture, alignment, accumulation,
+solution and synthesis, which writes and reads both capture grids, the
+problem memory grid, the solver's register files and the LUT copies through
+the engine port, capture_readback and drain_readback, which read the capture
+grids through the memory port in capture-only mode and after a drain,
+axi_bursts, which writes and reads the LUT and pulse banks with bursts of every
+type, cfr_active and pulse_readback_busy, which play and read back the pulse
+memories, and lut_swap, which plays software-written LUT banks. In the
+coverage data of these seven tests every line and branch of
+``crb_ram_1rw_grid`` outside its constant function was reached.
+
+Deliberate grid faults
+~~~~~~~~~~~~~~~~~~~~~~
+
+Four one-line faults were applied to copies of the tree, one at a time, and
+the macro builds that hold the changed grid were run against each. These are
+deliberate test bugs, not part of the mutant table. The CFR, DPD and solver
+builds hold no grid and were not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Fault
+     - Tests that failed
+   * - row select one address bit low (``addr_wide[MACRO_ADDR_W-1+:ROW_W]``
+       in ``crb_ram_1rw_grid``)
+     - ``ram-unit-macros``: capture_8192x64, problem_324x96,
+       padded_1rw_300x70. ``accum-unit-macros``: 12 of 14 tests.
+       ``tb-test-macros``: capture_checks, capture_readback, drain_readback
+   * - read row not registered, so the output follows the current address
+       (``rdata_row[row]``)
+     - ``ram-unit-macros``: capture_8192x64, problem_324x96,
+       padded_1rw_300x70. ``accum-unit-macros``: 13 of 14 tests.
+       ``tb-test-macros``: capture_checks
+   * - read data taken from the top bits of the padded row
+       (``rdata_padded[PADDED_W-1-:WIDTH]``)
+     - ``ram-unit-macros``: capture_8192x64, padded_1rw_300x70.
+       ``tb-test-macros``: capture_checks, capture_readback, drain_readback.
+       ``accum-unit-macros`` was not run, because the problem memory has no
+       padding and the line is then unchanged
+   * - write mask ignored (``wmask_padded[WIDTH-1:0] = '1`` in
+       ``crb_ram_1r1w_grid``)
+     - ``ram-unit-macros``: rows_1r1w_256x64, padded_1r1w_200x100,
+       row_1r1w_64x100. No other build holds a two-port grid
+
+Times
+~~~~~
+
+Each target was timed on its own with three compile and test jobs, with
+ccache off so that every object was compiled, on the shared machine (load
+near 20 on eight cores). CPU time is user and system time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 22 26
+
+   * - Make target
+     - Wall time
+     - CPU time
+     - Result
+   * - ``tb-build-macros``
+     - 175 s
+     - 225 s
+     - built
+   * - ``tb-test-macros``
+     - 107 s
+     - 129 s
+     - 7 passed, 0 failed
+   * - ``accum-unit-macros``, build included
+     - 155 s
+     - 231 s
+     - 14 passed, 0 failed
+   * - ``dpd-unit-macros``, build included
+     - 86 s
+     - 127 s
+     - 57 passed, 0 failed
+   * - ``cfr-unit-macros``, build included
+     - 45 s
+     - 67 s
+     - 36 passed, 0 failed
+   * - ``solver-unit-macros``, build included
+     - 37 s
+     - 50 s
+     - 14 passed, 0 failed
+   * - ``ram-unit-macros``, build included
+     - 22 s
+     - 27 s
+     - 10 passed, 0 failed
+
+Together they add about 14 min of CPU time to the 130.5 min of ``.ci/run``.
+``tb-build-macros`` runs in the build step of ``make test`` beside the other
+two top-level builds, ``tb-test-macros`` is a test group of its own and the
+five unit suites share one group. A whole ``.ci/run`` with the macro builds
+was not timed.
+
 Results
 -------
 
@@ -1483,9 +1721,9 @@ The third attempt bounded what any CFR can reach on this signal. Three ideal ref
 Coverage
 --------
 
-The benches of the unit suites (conditioner, DPD, accumulator, solver and CFR stage) and the reduced top level are built with Verilator line and user coverage, and ``make test`` runs their suites on those builds, so coverage costs no second build or run. Each model writes its data when its bench ends, and ``make coverage`` merges the data of ``make test`` with ``verilator_coverage`` and checks it. The shipped-size runs and ``cfr-target`` and ``cfr-bound`` have plain builds and add nothing.
+The benches of the unit suites (conditioner, DPD, accumulator, solver and CFR stage), the reduced top level and the macro builds of Memory macros are built with Verilator line and user coverage, and ``make test`` runs their suites on those builds, so coverage costs no second build or run. Each model writes its data when its bench ends, and ``make coverage`` merges the data of ``make test`` with ``verilator_coverage`` and checks it. The shipped-size runs and ``cfr-target`` and ``cfr-bound`` have plain builds and add nothing.
 
-A line counts when every coverage point spanning it was reached. Branches are the points whose comment names an if, else, case or conditional arm, which Verilator 5.052 files partly as line points and partly as branch points, so both kinds are read. Points are merged per source location over instances, parameter sets and builds. Exclusions, each with its reason, are in ``dv/coverage/exclusions.txt``: the assertion regions under ``ifndef SYNTHESIS``, the two macro grid modules that only the ASAP7 build elaborates, and constant functions evaluated at elaboration. They apply to lines and branches, never to cover points.
+A line counts when every coverage point spanning it was reached. Branches are the points whose comment names an if, else, case or conditional arm, which Verilator 5.052 files partly as line points and partly as branch points, so both kinds are read. Points are merged per source location over instances, parameter sets and builds. Exclusions, each with its reason, are in ``dv/coverage/exclusions.txt``: the assertion regions under ``ifndef SYNTHESIS`` and constant functions evaluated at elaboration, the grid's choice of macro among them. The macro grids are measured on the macro builds. They apply to lines and branches, never to cover points.
 
 The cover points are the ``cover property`` statements of the table in Test plan, Cover points. ``make coverage`` fails when a cover point of the RTL is missing from that table or the other way round, when one sits in another module than the table names, and when one was never reached, unless the known-issues list gives it with its reason. It also fails when lines or branches are under 90 %, when a suite failed or left no data, and when a file under ``rtl/`` that holds a module gave no point and is not excluded.
 
