@@ -8,4 +8,6 @@ crb_solver_newton.sv
 crb_solver_rsqrt.sv
 crb_solver_cmac.sv
 crb_solver_load.sv
+crb_solver_sched.sv
+crb_solver_work.sv
 crb_solver.sv

@@ -64,4 +64,29 @@ package crb_solver_pkg;
     end
   endfunction
 
+  // operation pipeline beside the multiply-accumulate unit
+  localparam int OP_LATENCY = 20;
+  localparam int OP_STAGE = 2;
+
+  typedef enum logic [3:0] {
+    OP_DAMP,
+    OP_NORM,
+    OP_SCALE,
+    OP_UPDATE,
+    OP_BSCALE,
+    OP_BUPDATE,
+    OP_MEAN,
+    OP_LAMBDA,
+    OP_DMAX,
+    OP_THR
+  } op_kind_t;
+
+  typedef struct packed {
+    logic       valid;
+    op_kind_t   kind;
+    idx_t       row;
+    idx_t       col;
+    work_addr_t addr;
+  } op_desc_t;
+
 endpackage
