@@ -61,6 +61,7 @@ include dv/unit/solver/solver.mk
 include dv/unit/ram/ram.mk
 include dv/formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/gls/gls.mk
 
 # every suite writes one "N passed, N failed" line into its results file; suites that share a build
 # run one after the other in a group, and at most $(JOBS) groups run at a time, the longest first, so
