@@ -52,9 +52,9 @@ module crb_gls_adapt_seq_stim
     output logic [LUT_SAT_COUNT_W-1:0] i_sat_count,
     input  logic                       o_swap_req   [NUM_CHAINS],
 
-    input logic           o_obs_drive,
-    input logic [CHAIN_IDX_W-1:0] o_chain,
-    input crb_seq_state_t o_state
+    input logic                             o_obs_drive,
+    input logic           [CHAIN_IDX_W-1:0] o_chain,
+    input crb_seq_state_t                   o_state
 );
 
   localparam int UNITS = 5;
@@ -64,26 +64,26 @@ module crb_gls_adapt_seq_stim
   localparam int SOLVER = 3;
   localparam int SYNTH = 4;
 
-  logic [UNITS-1:0] start;
-  logic [UNITS-1:0] busy_r;
-  logic [UNITS-1:0] done_r;
-  logic [      7:0] left_r   [UNITS];
-  logic [      5:0] swap_wait_r[NUM_CHAINS];
+  logic [      UNITS-1:0] start;
+  logic [      UNITS-1:0] busy_r;
+  logic [      UNITS-1:0] done_r;
+  logic [            7:0] left_r     [     UNITS];
+  logic [            5:0] swap_wait_r[NUM_CHAINS];
   logic [CHAIN_IDX_W-1:0] switch_r;
   logic                   moved_r;
 
   assign start = {o_synth_start, o_solver_start, o_accum_start, o_align_start, o_cap_start};
 
-  assign i_cap_busy       = busy_r[CAPTURE];
-  assign i_cap_done       = done_r[CAPTURE];
-  assign i_align_busy     = busy_r[ALIGN];
+  assign i_cap_busy = busy_r[CAPTURE];
+  assign i_cap_done = done_r[CAPTURE];
+  assign i_align_busy = busy_r[ALIGN];
   assign i_align_est_done = done_r[ALIGN];
-  assign i_accum_busy     = busy_r[ACCUM];
-  assign i_accum_done     = done_r[ACCUM];
-  assign i_solver_busy    = busy_r[SOLVER];
-  assign i_solver_done    = done_r[SOLVER];
-  assign i_synth_busy     = busy_r[SYNTH];
-  assign i_synth_done     = done_r[SYNTH];
+  assign i_accum_busy = busy_r[ACCUM];
+  assign i_accum_done = done_r[ACCUM];
+  assign i_solver_busy = busy_r[SOLVER];
+  assign i_solver_done = done_r[SOLVER];
+  assign i_synth_busy = busy_r[SYNTH];
+  assign i_synth_done = done_r[SYNTH];
 
   // units: busy from the clock after the start, done in the last busy clock; an abort stops the synthesizer
   always_ff @(posedge i_clk) begin
@@ -133,7 +133,8 @@ module crb_gls_adapt_seq_stim
     if (done_r[SOLVER] || !i_rst_n) begin
       i_ill <= $urandom_range(3) == 0 ? $bits(crb_ill_t)'($urandom) : '0;
       for (int j = 0; j < BASIS_MAX; j++) begin
-        i_coef[j] <= $urandom_range(7) == 0 ? '0 : $bits(crb_scomplex_t)'({$urandom, $urandom, $urandom});
+        i_coef[j] <= $urandom_range(7) == 0 ? '0 :
+            $bits(crb_scomplex_t)'({$urandom, $urandom, $urandom});
       end
     end
     if (done_r[SYNTH] || !i_rst_n) begin
@@ -186,8 +187,22 @@ module crb_gls_adapt_seq_stim
     i_start   <= 1'b0;
     i_release <= 1'b0;
     if (!i_rst_n || $urandom_range(2999) == 0) begin
-      i_cfg <= $bits(crb_seq_cfg_t)'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom,
-                                      $urandom, $urandom, $urandom, $urandom, $urandom});
+      i_cfg <= $bits(
+          crb_seq_cfg_t
+      )'({
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom,
+        $urandom
+      });
       i_cfg.mode <= 2'($urandom_range(2));
       i_cfg.check_off <= $urandom_range(3) == 0;
       i_cfg.obs_override <= $urandom_range(7) == 0;
@@ -200,7 +215,9 @@ module crb_gls_adapt_seq_stim
       for (int c = 0; c < NUM_CHAINS; c++) i_enable[c] <= 1'($urandom);
       for (int j = 0; j < BASIS_MAX; j++) i_basis[j] <= $bits(crb_basis_t)'($urandom);
       for (int b = 0; b < NUM_BRANCHES; b++) i_tap[b] <= $bits(crb_dpd_tap_t)'($urandom);
-    end else if (o_state == SEQ_IDLE && !i_start && i_cfg.mode != MODE_CONTINUOUS && $urandom_range(31) == 0) begin
+    end else if (o_state == SEQ_IDLE && !i_start && i_cfg.mode != MODE_CONTINUOUS && $urandom_range(
+            31
+        ) == 0) begin
       i_start       <= 1'b1;
       i_start_chain <= CHAIN_IDX_W'($urandom);
     end else if (o_state == SEQ_HOLD && $urandom_range(31) == 0) begin

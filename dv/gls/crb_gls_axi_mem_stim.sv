@@ -56,22 +56,27 @@ module crb_gls_axi_mem_stim
     RESPONSE
   } phase_t;
 
-  phase_t              write_phase_r;
-  phase_t              read_phase_r;
-  logic   [AXI_LEN_W:0] beats_left_r;
-  crb_mem_req_t        request     [BUSES];
-  logic                request_pipe_r[BUSES][PIPE];
-  logic                write_pipe_r[BUSES][PIPE];
+  phase_t                     write_phase_r;
+  phase_t                     read_phase_r;
+  logic         [AXI_LEN_W:0] beats_left_r;
+  crb_mem_req_t               request       [BUSES];
+  logic                       request_pipe_r[BUSES] [PIPE];
+  logic                       write_pipe_r  [BUSES] [PIPE];
 
   // addresses in every region, near its edges, and outside the map
   function automatic logic [AXI_ADDR_W-1:0] pick_address();
     logic [AXI_ADDR_W-1:0] address;
-    case ($urandom_range(7))
-      0, 1, 2: address = AXI_ADDR_W'($urandom_range(5) * 32'h4000 + $urandom_range(15) * 32'h400
-                                     + 4 * $urandom_range(255));
-      3, 4: address = AXI_ADDR_W'(32'h10000 + $urandom_range(5) * 32'h800 + $urandom_range(3) * 32'h200
-                                  + 4 * $urandom_range(127));
-      5: address = AXI_ADDR_W'(32'h20000 + $urandom_range(1) * 32'h10000 + 4 * $urandom_range(16383));
+    case ($urandom_range(
+        7
+    ))
+      0, 1, 2:
+      address = AXI_ADDR_W
+          '($urandom_range(5) * 32'h4000 + $urandom_range(15) * 32'h400 + 4 * $urandom_range(255));
+      3, 4:
+      address = AXI_ADDR_W'(32'h10000 + $urandom_range(5) * 32'h800 + $urandom_range(3) * 32'h200 +
+                            4 * $urandom_range(127));
+      5:
+      address = AXI_ADDR_W'(32'h20000 + $urandom_range(1) * 32'h10000 + 4 * $urandom_range(16383));
       6: address = AXI_ADDR_W'($urandom) & ~AXI_ADDR_W'(3);
       default: address = AXI_ADDR_W'($urandom);
     endcase
@@ -82,7 +87,9 @@ module crb_gls_axi_mem_stim
     if (burst == AXI_BURST_WRAP && $urandom_range(7) != 0) begin
       return AXI_LEN_W'((2 << $urandom_range(3)) - 1);
     end
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: return '0;
       1: return AXI_LEN_W'($urandom_range(255));
       default: return AXI_LEN_W'($urandom_range(15));
@@ -90,7 +97,9 @@ module crb_gls_axi_mem_stim
   endfunction
 
   function automatic logic [1:0] pick_burst();
-    case ($urandom_range(15))
+    case ($urandom_range(
+        15
+    ))
       0: return AXI_BURST_RESERVED;
       1, 2, 3: return AXI_BURST_FIXED;
       4, 5, 6, 7: return AXI_BURST_WRAP;
@@ -190,15 +199,10 @@ module crb_gls_axi_mem_stim
   // units answer at their fixed latency, now and then with a refusal
   always_comb begin
     for (int c = 0; c < NUM_CHAINS; c++) begin
-      request[c]              = o_lut_req[c];
-      request[NUM_CHAINS + c] = o_pulse_req[c];
+      request[c]            = o_lut_req[c];
+      request[NUM_CHAINS+c] = o_pulse_req[c];
     end
-    request[BUSES-1] = '{
-        valid: o_cap_req.valid,
-        write: o_cap_req.write,
-        addr: '0,
-        wdata: '0
-    };
+    request[BUSES-1] = '{valid: o_cap_req.valid, write: o_cap_req.write, addr: '0, wdata: '0};
   end
 
   always_ff @(posedge i_clk) begin
@@ -213,7 +217,8 @@ module crb_gls_axi_mem_stim
     for (int bus = 0; bus < BUSES; bus++) begin
       crb_mem_rsp_t response;
       response.valid = request_pipe_r[bus][PIPE-1] && i_rst_n;
-      response.err = response.valid && ($urandom_range(15) == 0 || bus == BUSES - 1 && write_pipe_r[bus][PIPE-1]);
+      response.err = response.valid &&
+          ($urandom_range(15) == 0 || bus == BUSES - 1 && write_pipe_r[bus][PIPE-1]);
       response.rdata = (response.valid && !response.err && !write_pipe_r[bus][PIPE-1]) ? $urandom : '0;
       if (bus < NUM_CHAINS) begin
         i_lut_rsp[bus] <= response;

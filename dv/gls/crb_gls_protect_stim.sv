@@ -15,7 +15,7 @@ module crb_gls_protect_stim
 );
 
   logic       waiting_r;
-  logic [3:0] level_r  [NUM_CHAINS];
+  logic [3:0] level_r   [NUM_CHAINS];
 
   function automatic crb_real_t scaled(input logic [3:0] level);
     return crb_real_t'($signed(16'($urandom)) >>> level);
@@ -55,14 +55,23 @@ module crb_gls_protect_stim
       i_reg_cmd.write <= $urandom_range(2) != 0;
       i_reg_cmd.strb  <= $urandom_range(7) == 0 ? 4'($urandom) : 4'hF;
       i_reg_cmd.wdata <= $urandom;
-      case ($urandom_range(15))
+      case ($urandom_range(
+          15
+      ))
         0, 1: i_reg_cmd.offset <= 12'h000;
         2: i_reg_cmd.offset <= 12'h004;
         3: i_reg_cmd.offset <= 12'($urandom) & 12'hFFC;
         4: begin
           i_reg_cmd.offset <= 12'h040 + 12'(32 * $urandom_range(4));
-          i_reg_cmd.wdata  <= 32'(($urandom_range(7) == 0 ? $urandom_range(15) : $urandom_range(6, 8)) << 8)
-              | 32'($urandom_range(3));
+          i_reg_cmd.wdata <= 32'(($urandom_range(
+              7
+          ) == 0 ? $urandom_range(
+              15
+          ) : $urandom_range(
+              6, 8
+          )) << 8) | 32'($urandom_range(
+              3
+          ));
         end
         default: begin
           i_reg_cmd.offset <= 12'h040 + 12'(32 * $urandom_range(4)) + 12'(4 * field);

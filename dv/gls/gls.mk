@@ -1,6 +1,6 @@
 GLS_MODULES ?= crb_protect crb_out_cond crb_timing crb_dac_port crb_axi_mem crb_adapt_seq crb_regs_adapt
 GLS_CLOCKS ?= 20000
-# Icarus takes about half a second per clock on these two, so they get fewer clocks
+# Icarus takes 0.1 to 0.5 s per clock on these two, so they get fewer clocks
 GLS_UNIT_CLOCKS ?= crb_protect=3000 crb_out_cond=3000
 GLS_UNITS ?= 3
 IVERILOG ?= iverilog

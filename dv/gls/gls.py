@@ -216,10 +216,12 @@ def gate_testbench(unit, ports):
         lines.append("          mismatches = mismatches + wrong;")
         lines.append("          last = clock;")
         lines.append("          if (wrong > 0 && shown_wrong < SHOWN) begin")
-        lines.append(f"            $display(\"MISMATCH clock %0d {name} expected %h seen %h\", clock, expect_{name}, {name});")
+        lines.append(f"            $display(\"MISMATCH clock %0d {name} expected %h seen %h\",")
+        lines.append(f"                     clock, expect_{name}, {name});")
         lines.append("            shown_wrong = shown_wrong + 1;")
         lines.append("          end else if (wrong == 0 && shown_unknown < SHOWN) begin")
-        lines.append(f"            $display(\"X clock %0d {name} expected %h seen %h\", clock, expect_{name}, {name});")
+        lines.append(f"            $display(\"X clock %0d {name} expected %h seen %h\",")
+        lines.append(f"                     clock, expect_{name}, {name});")
         lines.append("            shown_unknown = shown_unknown + 1;")
         lines.append("          end")
         lines.append("        end")
@@ -227,7 +229,8 @@ def gate_testbench(unit, ports):
     lines.append(f"      status = $fscanf(file, \"{fields}\\n\", {targets});")
     lines.append("    end")
     lines.append("    if (status != -1) $display(\"ERROR unparsed vector after clock %0d\", clock);")
-    lines.append("    $display(\"GLS clocks %0d output_bits %0d mismatches %0d unknown %0d last %0d\", compared, bits, mismatches, unknown, last);")
+    lines.append("    $display(\"GLS clocks %0d output_bits %0d mismatches %0d unknown %0d last %0d\",")
+    lines.append("             compared, bits, mismatches, unknown, last);")
     lines.append("    $finish;")
     lines.append("  end")
     lines.append("")
@@ -298,9 +301,10 @@ def simulate(module, args):
     vectors = os.path.join(work, "vectors.txt")
     rtl_dir = os.path.join(work, "rtl")
     status, rtl_build = run(["verilator", "--binary", "--timing", "--assert", "--x-initial", "unique",
-                             "--x-assign", "unique", "--timescale", "1ns/1ps", "-Wno-fatal", "-j", str(args.jobs), "--top-module",
-                             "crb_gls_rtl_tb", "--Mdir", rtl_dir, "-o", "rtl_tb", "-F", args.file_list, stim,
-                             os.path.join(work, "crb_gls_rtl_tb.sv")], os.path.join(work, "rtl_build.log"))
+                             "--x-assign", "unique", "--timescale", "1ns/1ps", "-Wno-fatal", "-j", str(args.jobs),
+                             "--top-module", "crb_gls_rtl_tb", "--Mdir", rtl_dir, "-o", "rtl_tb",
+                             "-F", args.file_list, stim, os.path.join(work, "crb_gls_rtl_tb.sv")],
+                            os.path.join(work, "rtl_build.log"))
     if status != 0:
         return unit, f"RTL build failed ({status}), see {work}/rtl_build.log", None
     status, rtl_time = run([os.path.join(rtl_dir, "rtl_tb"), f"+vectors={vectors}", "+verilator+rand+reset+2",
@@ -325,7 +329,8 @@ def simulate(module, args):
                             os.path.join(work, "gate_sim.log"))
     with open(os.path.join(work, "gate_sim.log"), encoding="utf-8") as handle:
         gate_log = handle.read()
-    summary = re.search(r"^GLS clocks (\d+) output_bits (\d+) mismatches (\d+) unknown (\d+) last (\d+)$", gate_log, re.M)
+    summary = re.search(r"^GLS clocks (\d+) output_bits (\d+) mismatches (\d+) unknown (\d+) last (\d+)$",
+                        gate_log, re.M)
     if status != 0 or not summary or "ERROR" in gate_log:
         return unit, f"netlist simulation failed ({status}), see {work}/gate_sim.log", None
     figures = {
