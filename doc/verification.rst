@@ -1625,6 +1625,125 @@ two top-level builds, ``tb-test-macros`` is a test group of its own and the
 five unit suites share one group. A whole ``.ci/run`` with the macro builds
 was not timed.
 
+Gate-level simulation from X
+----------------------------
+
+``make gls`` checks that the synthesized netlists of seven units need no initial value. It simulates ``crb_timing``, ``crb_dac_port``, ``crb_axi_mem``, ``crb_adapt_seq``, ``crb_regs_adapt``, ``crb_protect`` and ``crb_out_cond`` at the shipped sizes with the ASAP7 standard-cell models in Icarus Verilog 13 and compares every output with the RTL in every clock. None of the seven holds a memory macro. The target synthesizes only these units and the units below them with the rules of ``make synth``, and a parent's netlist is simulated with the netlists of its child units linked in, as ``make pnr`` lays them out.
+
+The flip-flops of the cell models are UDPs without an initial value, so every register of the netlist starts at X. The models are used as they are and their specify blocks are not enabled, so the simulation has zero delay and checks function only.
+
+Method
+~~~~~~
+
+For each unit a Verilator testbench runs the RTL with ``--x-initial unique``, random initial values and the RTL assertions on. A stimulus module in ``dv/gls`` drives random traffic that keeps to the unit's contract, and the testbench holds ``i_rst_n`` low in the first three clocks and again for three clocks in mid-run. In every clock the testbench writes every input and output to a vector file, each port flattened to the bit vector of the netlist port (the left element of an unpacked array in the top bits). The ports and their widths are read from the netlist's port list and checked against the RTL ports that slang reports.
+
+An Icarus testbench applies the recorded inputs to the netlist and compares every output bit with the recording in every clock from the first clock after the first reset. A bit that differs is a mismatch, and a bit at X or Z counts as an X output. A unit passes with no mismatch and no X output.
+
+.. list-table:: Stimulus per unit
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Unit
+     - Stimulus
+   * - ``crb_timing``
+     - strobes on the slot grid with random gaps, about one in a hundred off the grid, and a changing TDD level
+   * - ``crb_dac_port``
+     - random beats, seven in eight valid, and stalls of ``i_tready`` in bursts
+   * - ``crb_axi_mem``
+     - a write and a read manager at once with FIXED, INCR, WRAP and reserved bursts of 1 to 256 beats in every region, beyond the built chains and branches, outside the map and unaligned, with wrong sizes, partial strobes and random ``i_wvalid``, ``i_bready`` and ``i_rready``. The units answer four clocks after each request, one answer in sixteen is a refusal, and the capture unit refuses every write.
+   * - ``crb_adapt_seq``
+     - capture, alignment, accumulation, solver and synthesizer busy for 2 to 60 clocks after each start and then done, the synthesizer stopped by an abort, figures that pass the checks most of the time, swaps up to 63 clocks after the request and software swaps, changes of ownership, downlink and chain resets, an observation switch that follows the engine and moves now and then, all three modes with a start only in IDLE and a release only in HOLD, holdoff and lead-in of up to 40 clocks
+   * - ``crb_regs_adapt``
+     - one register command at a time over the block's map and beyond it with partial strobes, and random sequencer status and events, each event with one outcome
+   * - ``crb_protect``
+     - four chains at levels that change now and then, chain resets, and one register command at a time on the alarms, enables, windows of 2^6 to 2^12 samples, limits and floors
+   * - ``crb_out_cond``
+     - full-scale and quiet samples in downlink bursts, a random configuration every 500 clocks with short ramps mostly, trips and chain resets
+
+Results
+~~~~~~~
+
+.. list-table:: Results of make gls
+   :header-rows: 1
+   :widths: 20 12 16 12 12 12 16
+
+   * - Unit
+     - Clocks compared
+     - Output bits compared
+     - Mismatches
+     - X outputs
+     - Output bits that toggle
+     - Result
+   * - ``crb_timing``
+     - 19,997
+     - 99,985
+     - 0
+     - 0
+     - 5 of 5
+     - pass
+   * - ``crb_dac_port``
+     - 19,997
+     - 1,339,799
+     - 0
+     - 0
+     - 66 of 67
+     - pass
+   * - ``crb_axi_mem``
+     - 19,997
+     - 8,698,695
+     - 0
+     - 4,480
+     - 435 of 435
+     - fails (known issue)
+   * - ``crb_adapt_seq``
+     - 19,997
+     - 12,278,158
+     - 552
+     - 1,390,750
+     - 512 of 614
+     - fails (known issue)
+   * - ``crb_regs_adapt``
+     - 19,997
+     - 8,158,776
+     - 0
+     - 0
+     - 388 of 408
+     - pass
+   * - ``crb_protect``
+     - 2,997
+     - 128,871
+     - 0
+     - 0
+     - 39 of 43
+     - pass
+   * - ``crb_out_cond``
+     - 2,997
+     - 212,787
+     - 0
+     - 0
+     - 71 of 71
+     - pass
+
+The last column counts the bits of the unit's outputs that change at least once after the first reset, as a measure of the stimulus. In the ``crb_protect`` recording ``o_trip`` rises in 6 clocks and ``o_bypass`` in 9.
+
+From a fresh clone ``make gls`` took 12.2 min on the shared 8-core machine, of which 3.3 min went to the elaboration and synthesis of the 12 units it needs and 8.8 min to simulation, with the Verilator objects already in the compiler cache. The netlist runs of ``crb_protect`` and ``crb_out_cond`` took 518 s and 311 s for their 3,000 clocks, and the other five units took 47 s together. An earlier run at a load average of about 25 took 26 min.
+
+A one-cell change in a copy of the ``crb_dac_port`` netlist (an AND3 made an OR3), a deliberate test bug that was never part of the product, gave 2,888 mismatching bits on a recording of 5,000 clocks.
+
+Known failures
+~~~~~~~~~~~~~~
+
+``crb_axi_mem`` drives ``o_rdata``, ``o_rresp`` and ``o_rlast`` straight from its read-data FIFO, whose entries have no reset. While ``o_rvalid`` is low after reset, the netlist shows X on these outputs until each of the eight entries has been written once, up to clock 137 in this run, where the RTL shows the random initial values of the entries (in clock 4 the RTL gives ``o_rdata`` 0x2318a59d and ``o_rresp`` 1, the netlist X on both). AXI4 ignores these signals while ``o_rvalid`` is low, but they reach the block's outputs. Gating the three outputs with ``o_rvalid`` or a reset of the FIFO entries would remove the X.
+
+``crb_adapt_seq`` keeps its iteration copies (the capture, fit, alignment and solver settings and ``v_peak``) in registers without reset. Their outputs ``o_cap_cfg``, ``o_fit_cfg``, ``o_used``, ``o_align_cfg``, ``o_v_peak`` and ``o_solver_cfg`` are X in the netlist until the first capture, alignment and solver starts load them, up to clock 6,549 in this run. The holdoff and lead-in fields of the capture copy are only ever loaded with zero, so synthesis made them constant zero, while the RTL shows random initial values there until the first capture start (552 mismatching bits up to clock 158). After the last of these loads every output of both units matches the RTL to the end of the run. The RTL was not changed.
+
+Both units are listed in the known issues, so ``make gls`` ends with ``5 passed, 0 failed (known issues: crb_axi_mem, crb_adapt_seq)``.
+
+Not run
+~~~~~~~
+
+Simulation with delays (SDF), the units that hold memory macros, and the other units of the design. ``crb_protect`` and ``crb_out_cond`` run 3,000 clocks only, because Icarus takes 0.1 to 0.5 s per clock on each of them on this machine, depending on its load.
+
 Results
 -------
 
@@ -1713,6 +1832,10 @@ Results
      - 70 dB and 90 dB below the carrier
      - worst image -79.3 dBc, worst NCO spur -102.1 dBc
      - ``duc-tables-check``
+   * - netlists of seven units simulated from X against their RTL, every output bit in every clock after the first reset
+     - no mismatch and no X output
+     - 5 units pass, ``crb_axi_mem`` and ``crb_adapt_seq`` fail (X on outputs from registers without reset, listed as known issues)
+     - ``gls``
 
 The crest-factor target was attempted twice. The first sweep of thresholds, grouping window and windowed pulses reached 2.75 % EVM at 7.5 dB. The second tried least-squares pulse designs, threshold schedules and several hardware variants (an excess scale, more peaks per window, more stages, longer pulses, more generators) in the floating-point twin. The best configuration, a least-squares pulse that keeps the CFR-added ACLR at or above 58 dB, gives 2.59 %. Peak cancellation reaches 2.0 % at 7.5 dB only with a pulse whose out-of-channel energy lowers the ACLR to about 44 dB, which is under the 45 dB limit for the radio, so the target is listed as missed.
 
