@@ -35,6 +35,7 @@ The model's clock-to-output delay is counted on top of the child's own output ar
 | --- | --- |
 | `make synth` | elaboration, split, every unit's synthesis and timing, and the summary, which fails on any negative slack or missing report |
 | `make -C syn hier` | elaboration and split only |
+| `make -C syn netlists` | synthesis of the units of the modules in `NETLIST_MODULES` and of every unit below them, without timing (`make gls` uses it) |
 | `TOP_TIMING` | `modules` (default) or `flat`, as described under Timing |
 | `TOP`, `FILE_LIST`, `TOP_PARAMS` | top module, its file list and its parameter overrides (default `crb_dfe_top`, `rtl/crb_dfe.f`, shipped sizes) |
 | `UNITS` | modules that are units even with one instance, so that they get timing reports of their own |
