@@ -333,7 +333,8 @@ gives the steps in order. "Done" is the done pulse of the unit of that step.
      - from t1 = t0 + 2 + HOLDOFF to the first clock t2 in which ``dl`` of
        ``i_dpd_out[c]`` is high in t2 and in each of the LEAD_IN clocks before
        it, all of them in this state. With CHECK_OFF set, t2 = t1. If no such
-       clock comes by t1 + 2^22 - 1, the iteration is rejected as uplink.
+       clock comes by t1 + T - 1, where T is LEAD_IN_TIMEOUT, the lead-in
+       times out.
    * - CAPTURE
      - 3
      - capture start pulse in s = t2 + 1, until the first clock tf after the
@@ -382,6 +383,26 @@ IDLE follows END, DRAIN and HOLD. In continuous mode the next selection can
 therefore be made in the clock after END. The configuration copy of the
 iteration is taken at the edge between t2 and t2 + 1, so it holds the register
 values of clock t2. CRB_ADAPT_LAST_CLOCKS receives ts - s.
+
+Lead-in time-out
+~~~~~~~~~~~~~~~~
+
+The lead-in wait lasts at most T clocks, t1 to t1 + T - 1, where T is the
+value of CRB_ADAPT_LEAD_IN_TIMEOUT held in the selection clock t0. A
+qualifying clock in t1 + T - 1 still starts the capture. Otherwise the
+iteration is rejected as uplink (reason 0) in that clock, and END follows in
+t1 + T. The rejection is counted, sets REJECT and is recorded in
+CRB_ADAPT_LAST_RESULT like any other, and LAST_CAPTURE keeps its figures
+because no capture ran. In capture-only mode the buffers are not held. In
+continuous mode the next selection can be made in the clock after END and
+starts from the chain after c, so a chain without downlink costs the round
+robin HOLDOFF + T + 3 clocks per visit, 11.4 ms with the reset values. With
+CHECK_OFF set there is no wait and therefore no time-out.
+
+Because the first qualifying clock is t1 + LEAD_IN at the earliest, every wait
+times out when T is not above LEAD_IN. T should exceed LEAD_IN by the longest
+uplink stretch of the TDD pattern, so that a chain with downlink is never
+rejected for want of a lead-in.
 
 The waits on ``dl`` in LEAD_IN, on ``i_swap_pending`` in SYNTH_WAIT and on the
 symbol marker in SWAP are the only variable parts of an iteration. The other
@@ -623,8 +644,8 @@ before software swaps it in.
 
    * - Register
      - Behavior
-   * - CTRL, ENABLE, capture settings, thresholds, solver settings, basis
-       table and branch delays
+   * - CTRL, ENABLE, capture settings, lead-in time-out, thresholds, solver
+       settings, basis table and branch delays
      - kept and writable. ENABLE bits stay set, and the chains are held again
        when RESET clears.
    * - CRB_ADAPT_START
@@ -735,6 +756,11 @@ Block 0x8000
      - RW
      - 0x00000000
      - saturated LUT entries allowed, 11:0
+   * - 0x044
+     - CRB_ADAPT_LEAD_IN_TIMEOUT
+     - RW
+     - 0x00400000
+     - lead-in time-out in clocks, 23:0
    * - 0x050
      - CRB_ADAPT_LAMBDA
      - RW
@@ -911,6 +937,11 @@ Block 0x8000
      - 3
      - CAPTURED
      - a capture-only capture is held
+   * - LEAD_IN_TIMEOUT
+     - 23:0
+     - T
+     - lead-in time-out in clocks, 1 to 2^24 - 1, reset 2^22. A write that
+       leaves T at zero is refused.
    * - CLIP
      - 14:0
      - LEVEL
@@ -1152,7 +1183,9 @@ Concurrent requests
      - The copy holds the values of clock t2. A write applied in t2 reaches
        the next iteration.
    * - Write of a setting during an iteration
-     - HOLDOFF and LEAD_IN are taken in the selection clock t0. A unit takes
+     - HOLDOFF, LEAD_IN and LEAD_IN_TIMEOUT are taken in the selection
+       clock t0, so a write applied in t0 or later, one during a running
+       lead-in wait included, reaches the next iteration. A unit takes
        the capture, rho and solver settings held in the clock before its
        start pulse. A check uses the thresholds of its check clock.
    * - ENABLE[c] cleared and a swap done of chain c in one clock

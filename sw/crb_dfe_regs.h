@@ -176,6 +176,7 @@
 #define CRB_ADAPT_PEAK_MIN          0x038u
 #define CRB_ADAPT_RHO               0x03cu
 #define CRB_ADAPT_SAT_LIMIT         0x040u
+#define CRB_ADAPT_LEAD_IN_TIMEOUT   0x044u
 #define CRB_ADAPT_LAMBDA            0x050u
 #define CRB_ADAPT_DAMP_FLOOR        0x054u
 #define CRB_ADAPT_DIAG_FLOOR        0x058u
@@ -243,6 +244,8 @@
 #define CRB_ADAPT_CLIP_LIMIT_SHIFT  16
 #define CRB_ADAPT_CLIP_LIMIT_MASK   0x7fffu
 #define CRB_ADAPT_SAT_LIMIT_MASK    0xfffu
+#define CRB_ADAPT_LEAD_IN_TIMEOUT_MASK 0xffffffu
+#define CRB_ADAPT_LEAD_IN_TIMEOUT_RESET 0x00400000u
 
 /* rejection reasons, index r of CRB_ADAPT_CNT_REJECT and LAST_RESULT.REASON */
 #define CRB_ADAPT_REASON_UPLINK     0u
