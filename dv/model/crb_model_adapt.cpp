@@ -10,7 +10,6 @@ namespace crb {
 
 namespace {
 
-constexpr int64_t LEAD_IN_TIMEOUT = (int64_t(1) << 22) - 1;
 constexpr int SYNTH_OFFSET = 52;
 constexpr int SYNTH_TAIL = 53;
 constexpr int GAIN_LIMIT = 131071;
@@ -377,6 +376,7 @@ std::vector<std::pair<uint16_t, std::string>> AdaptEngineModel::register_list() 
       {0x8020, "ADAPT_HOLDOFF"},       {0x8024, "ADAPT_LEAD_IN"},       {0x8028, "ADAPT_OBS_DELAY"},
       {0x802c, "ADAPT_CLIP"},          {0x8030, "ADAPT_TX_POWER_MIN"},  {0x8034, "ADAPT_OBS_POWER_MIN"},
       {0x8038, "ADAPT_PEAK_MIN"},      {0x803c, "ADAPT_RHO"},           {0x8040, "ADAPT_SAT_LIMIT"},
+      {0x8044, "ADAPT_LEAD_IN_TIMEOUT"},
       {0x8050, "ADAPT_LAMBDA"},        {0x8054, "ADAPT_DAMP_FLOOR"},    {0x8058, "ADAPT_DIAG_FLOOR"},
       {0x805c, "ADAPT_CROSS_FLOOR"},   {0x8060, "ADAPT_EPSILON"},       {0x8080, "ADAPT_LAST_RESULT"},
       {0x8084, "ADAPT_LAST_CAPTURE"},  {0x8088, "ADAPT_LAST_TX_POWER"}, {0x808c, "ADAPT_LAST_OBS_POWER"},
@@ -506,6 +506,7 @@ ApbRsp AdaptEngineModel::reg_access(int block, const ApbReq &req) {
       case 0x038: value = regs_.peak_min; mask = 0xffffu; break;
       case 0x03c: value = regs_.rho; mask = 0xffffu; break;
       case 0x040: value = regs_.sat_limit; mask = 0xfffu; break;
+      case 0x044: value = regs_.lead_in_timeout; mask = 0xffffffu; break;
       case 0x050:
       case 0x054:
       case 0x058:
@@ -567,6 +568,7 @@ ApbRsp AdaptEngineModel::reg_access(int block, const ApbReq &req) {
   const uint32_t merged = merge(value, req.wdata, mask & byte_mask);
   if (block == 0) {
     if (offset == 0x000 && (merged & 3u) == 3u) refused = true;
+    if (offset == 0x044 && (merged & 0xffffffu) == 0) refused = true;
     if (offset == 0x008) {
       const bool start = req.wdata & byte_mask & 1u;
       const bool release = req.wdata & byte_mask & 0x100u;
@@ -620,6 +622,7 @@ void AdaptEngineModel::write_register(int block, uint16_t offset, uint32_t data,
     case 0x038: set(regs_.peak_min, 0xffffu); return;
     case 0x03c: set(regs_.rho, 0xffffu); return;
     case 0x040: set(regs_.sat_limit, 0xfffu); return;
+    case 0x044: set(regs_.lead_in_timeout, 0xffffffu); return;
     case 0x050:
     case 0x054:
     case 0x058:
@@ -647,6 +650,7 @@ void AdaptEngineModel::start_iteration(int c, bool capture_only) {
   capture_only_ = capture_only;
   holdoff_ = regs_.holdoff;
   lead_in_ = regs_.lead_in;
+  lead_timeout_ = regs_.lead_in_timeout;
   state_ = SeqState::SETTLE;
   timer_ = clock_ + 1 + int64_t(holdoff_);
   switch_chain_ = c;
@@ -813,7 +817,7 @@ void AdaptEngineModel::step(const EngineInputs &in) {
           cap_clip_level_ = int(regs_.clip & 0x7fffu);
           unit_busy_until_ = cap_t0_ + cap_delay_ + CAP_WORDS + 4;
           unit_done_ = unit_busy_until_ + 1;
-        } else if (t == lead_start_ + LEAD_IN_TIMEOUT) {
+        } else if (t == lead_start_ + int64_t(lead_timeout_) - 1) {
           go_end(false, 0);
         }
         break;

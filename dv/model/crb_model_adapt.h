@@ -142,6 +142,7 @@ private:
     uint32_t peak_min = 0x4000;
     uint32_t rho = 0xe666;
     uint32_t sat_limit = 0;
+    uint32_t lead_in_timeout = 0x400000;
     uint32_t solver[5] = {0x39000000u, 0x33800000u, 0x37800000u, 0x37800000u, 0x35800000u};
     uint32_t basis[BASIS_MAX] = {};
     uint32_t tap[NUM_BRANCHES_MAX] = {};
@@ -188,6 +189,7 @@ private:
   int64_t lead_start_ = 0;
   uint32_t holdoff_ = 0;
   uint32_t lead_in_ = 0;
+  uint32_t lead_timeout_ = 0;
   int64_t capture_start_ = 0;  // capture start pulse clock
   int switch_chain_ = 0;
   bool obs_ready_ = false;

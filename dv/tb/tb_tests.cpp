@@ -80,7 +80,7 @@ std::vector<uint32_t> random_words(Env &env, int count) {
 // every address the map leaves out, plus a few in each hole
 std::vector<uint16_t> unmapped_addresses(Env &env) {
   std::vector<uint16_t> list = {0x000c, 0x001c, 0x0028, 0x0ffc, 0x5000, 0x7ffc, 0xfffc,
-                                0x8018, 0x801c, 0x8044, 0x804c, 0x8064, 0x807c, 0x80b0, 0x80fc, 0x8ffc,
+                                0x8018, 0x801c, 0x8048, 0x804c, 0x8064, 0x807c, 0x80b0, 0x80fc, 0x8ffc,
                                 0x9060, 0x907c, 0x90c0, 0x90fc, 0x91c0, 0x9ffc};
   for (int c = CHAINS; c < 4; c++) list.push_back(uint16_t(0x8100 + 0x40 * c));
   for (int c = 0; c < CHAINS; c++) list.push_back(uint16_t(0x8100 + 0x40 * c + 4 * 11));
@@ -144,6 +144,11 @@ TestRegistrar reg_reset_values("reg_reset_values", 200000, [](Env &env) {
   // a second look after the writes shows nothing moved
   for (const auto &reg : regs) env.apb_read(reg.addr);
   env.check(regs.size() > 40 && refused > 20, "register list too short to mean anything");
+
+  const uint32_t timeout = env.apb_read(CRB_EXT_ADAPT_BASE + CRB_ADAPT_LEAD_IN_TIMEOUT);
+  env.check(timeout == CRB_ADAPT_LEAD_IN_TIMEOUT_RESET,
+            format("CRB_ADAPT_LEAD_IN_TIMEOUT reads %08x after reset, expected %08x", timeout,
+                   CRB_ADAPT_LEAD_IN_TIMEOUT_RESET));
 });
 
 TestRegistrar reg_access("reg_access", 400000, [](Env &env) {
@@ -174,6 +179,19 @@ TestRegistrar reg_access("reg_access", 400000, [](Env &env) {
   }
   for (uint32_t sel = CHAINS; sel < 4; sel++)
     env.check(env.apb_write(CRB_OBS_CTRL, sel), "chain select beyond the build accepted");
+
+  // a lead-in time-out of zero is refused on the merged field, bits above 23 are dropped
+  const uint16_t timeout = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LEAD_IN_TIMEOUT;
+  env.apb_write_ok(timeout, 0xff400000u);
+  env.check(env.apb_read(timeout) == 0x00400000u, "CRB_ADAPT_LEAD_IN_TIMEOUT: bits 31:24 not dropped");
+  env.apb_write_ok(timeout, 0x00010000u);
+  env.check(env.apb_write(timeout, 0, 0x4), "lead-in time-out cleared through byte 2 accepted");
+  env.check(env.apb_write(timeout, 0xff000000u), "lead-in time-out of zero accepted");
+  env.check(!env.apb_write(timeout, 0, 0x3), "lead-in time-out write of bytes 0 and 1 refused");
+  env.apb_write_ok(timeout, 0x00000001u);
+  env.apb_read(timeout);
+  env.apb_write_ok(timeout, 0x00ffffffu);
+  env.check(env.apb_read(timeout) == 0x00ffffffu, "CRB_ADAPT_LEAD_IN_TIMEOUT does not hold 2^24 - 1");
   env.apb_write_ok(CRB_OBS_CTRL, CHAINS - 1);
 
   // lock refusals: an armed plan with no strobe stays locked
