@@ -468,7 +468,8 @@ EngineOutputs AdaptEngineModel::outputs(int sw_obs_chain_sel, const bool *swap_d
 MemRsp AdaptEngineModel::cap_access(bool obs, int sample, bool write) const {
   MemRsp rsp;
   rsp.valid = true;
-  if (write || buffers_owned() || cap_busy_ || reset_r_) {
+  // called ahead of step(), so the reset of this clock is the register itself and not reset_r_
+  if (write || buffers_owned() || cap_busy_ || reset_bit()) {
     rsp.err = true;
     return rsp;
   }
