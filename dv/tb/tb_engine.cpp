@@ -14,8 +14,16 @@ constexpr uint16_t ENGINE_ENABLE = CRB_EXT_ADAPT_BASE + CRB_ADAPT_ENABLE;
 constexpr uint16_t ENGINE_START = CRB_EXT_ADAPT_BASE + CRB_ADAPT_START;
 constexpr uint16_t ENGINE_HOLDOFF = CRB_EXT_ADAPT_BASE + CRB_ADAPT_HOLDOFF;
 constexpr uint16_t ENGINE_PEAK_MIN = CRB_EXT_ADAPT_BASE + CRB_ADAPT_PEAK_MIN;
+constexpr uint16_t ENGINE_STATUS = CRB_EXT_ADAPT_BASE + CRB_ADAPT_STATUS;
+constexpr uint16_t ENGINE_IRQ_STATUS = CRB_EXT_ADAPT_BASE + CRB_ADAPT_IRQ_STATUS;
+constexpr uint16_t ENGINE_LEAD_IN = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LEAD_IN;
+constexpr uint16_t ENGINE_TIMEOUT = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LEAD_IN_TIMEOUT;
+constexpr uint16_t ENGINE_SAT_LIMIT = CRB_EXT_ADAPT_BASE + CRB_ADAPT_SAT_LIMIT;
 constexpr uint16_t ENGINE_LAST_RESULT = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LAST_RESULT;
-constexpr uint32_t RESULT_SWAPPED = 1u << 4;
+constexpr uint16_t ENGINE_LAST_CAPTURE = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LAST_CAPTURE;
+constexpr uint16_t ENGINE_LAST_ILL = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LAST_ILL;
+constexpr uint16_t ENGINE_LAST_SAT = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LAST_SAT;
+constexpr uint32_t RESULT_SWAPPED = CRB_ADAPT_RESULT_SWAPPED;
 
 // long enough for a full shadow bank rewrite between two markers
 constexpr uint64_t LONG_SYMBOL = 6000;
@@ -71,6 +79,18 @@ using crb::SeqState;
 SeqState engine_state(Env &env) { return env.model().engine().state(); }
 
 uint32_t start_word(int c) { return CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT; }
+
+uint16_t reject_counter(int c, uint32_t reason) { return uint16_t(CRB_EXT_ADAPT_BASE + CRB_ADAPT_CNT_REJECT(c, reason)); }
+
+uint32_t rejection(int c, uint32_t reason) {
+  return uint32_t(c) | CRB_ADAPT_RESULT_REJECTED | reason << CRB_ADAPT_RESULT_REASON_SHIFT;
+}
+
+void dl_low(Env &env) {
+  env.timing.dl_always = false;
+  env.timing.dl_period = uint64_t(1) << 40;
+  env.timing.dl_high = 0;
+}
 
 // noise-like carriers at -50 and +50 MHz on every chain, observation on, identity tables swapped in
 void adapting_traffic(Env &env) {
@@ -200,6 +220,270 @@ TestRegistrar swap_pending_enable("swap_pending_enable", 400000, [](Env &env) {
   const uint64_t compared = env.compared_nonzero;
   env.run(LONG_SYMBOL);
   env.check(env.compared_nonzero > compared + LONG_SYMBOL / 2, "too few nonzero DAC beats compared after the swap");
+});
+
+// software takes the switch over during SETTLE and during LEAD_IN: the iteration ends at once as
+// switch moved, before any capture
+TestRegistrar switch_holdoff("switch_holdoff", 600000, [](Env &env) {
+  adapting_traffic(env);
+  const int c = CHAINS - 1;
+  env.apb_write_ok(ENGINE_CTRL, CRB_ADAPT_MODE_SINGLE);
+  env.apb_write_ok(ENGINE_ENABLE, CRB_ADAPT_ENABLE_CHAIN(c));
+  env.apb_write_ok(CRB_OBS_CTRL, uint32_t((c + 1) % CHAINS));
+  env.run(10);
+  const uint32_t capture = env.apb_read(ENGINE_LAST_CAPTURE);
+
+  for (SeqState step : {SeqState::SETTLE, SeqState::LEAD_IN}) {
+    const char *what = step == SeqState::SETTLE ? "override in SETTLE" : "override in LEAD_IN";
+    if (step == SeqState::LEAD_IN) dl_low(env);
+    const uint32_t before = env.apb_read(reject_counter(c, CRB_ADAPT_REASON_SWITCH));
+    const uint64_t ended = env.model().engine().iterations_ended();
+    env.apb_write_ok(ENGINE_START, start_word(c));
+    env.wait_until([&] { return engine_state(env) == step; }, 5000, format("%s: the step", what));
+    env.run(300);
+    env.check(engine_state(env) == step, format("%s: the step ended before the override", what));
+    env.apb_write_ok(ENGINE_CTRL, CRB_ADAPT_MODE_SINGLE | CRB_ADAPT_CTRL_OBS_OVERRIDE);
+    env.wait_until([&] { return env.model().engine().iterations_ended() > ended; }, 50, format("%s: the end", what));
+    env.apb_write_ok(ENGINE_CTRL, CRB_ADAPT_MODE_SINGLE);
+    env.timing.dl_always = true;
+
+    const uint32_t result = env.apb_read(ENGINE_LAST_RESULT);
+    env.check(result == rejection(c, CRB_ADAPT_REASON_SWITCH),
+              format("%s: LAST_RESULT %08x, expected %08x", what, result, rejection(c, CRB_ADAPT_REASON_SWITCH)));
+    const uint32_t after = env.apb_read(reject_counter(c, CRB_ADAPT_REASON_SWITCH));
+    env.check(after == before + 1, format("%s: switch moved counter %u after %u", what, after, before));
+    env.check(env.apb_read(ENGINE_LAST_CAPTURE) == capture, format("%s: LAST_CAPTURE changed with no capture", what));
+    env.check((env.apb_read(ENGINE_STATUS) & CRB_ADAPT_STATUS_STATE_MASK) == CRB_ADAPT_STATE_IDLE,
+              format("%s: the sequencer is not idle", what));
+  }
+});
+
+// a software swap left pending keeps the engine in SYNTH_WAIT, writing nothing, until a marker performs
+// it; the engine's own table follows
+TestRegistrar synth_waits_swap("synth_waits_swap", 1500000, [](Env &env) {
+  adapting_traffic(env);
+  const int c = CHAINS - 1;
+  env.apb_write_ok(ENGINE_CTRL, CRB_ADAPT_MODE_SINGLE);
+
+  // no strobe, so no marker performs the software swap during the iteration
+  env.timing.strobe_on = false;
+  env.run(3000);
+  write_shadow(env, c, {std::vector<uint32_t>(256, 0x4000u)});
+  env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
+  env.apb_write_ok(ENGINE_ENABLE, CRB_ADAPT_ENABLE_CHAIN(c));
+  env.run(4);
+  const uint32_t bank = env.apb_read(chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_LUT_BANK;
+
+  const uint64_t ended = env.model().engine().iterations_ended();
+  env.apb_write_ok(ENGINE_START, start_word(c));
+  env.wait_until([&] { return engine_state(env) == SeqState::SYNTH_WAIT; }, 300000, "SYNTH_WAIT");
+  env.run(5000);
+  const uint32_t status = env.apb_read(ENGINE_STATUS);
+  const uint32_t chain = env.apb_read(chain_reg(c, CRB_CH_STATUS));
+  env.check((status & CRB_ADAPT_STATUS_STATE_MASK) == CRB_ADAPT_STATE_SYNTH_WAIT,
+            format("CRB_ADAPT_STATUS %08x 5,000 clocks into the wait, expected SYNTH_WAIT", status));
+  env.check((chain & CRB_CH_STATUS_SWAP_PENDING) && (chain & CRB_CH_STATUS_LUT_BANK) == bank,
+            format("CRB_CH_STATUS %08x, expected the software swap still pending", chain));
+
+  // strobes again: the software swap, then the synthesis and the engine's swap
+  env.timing.strobe_on = true;
+  env.timing.first = env.since_reset() + 30;
+  env.wait_until([&] { return (chain_status(env, c) & CRB_CH_STATUS_LUT_BANK) != bank; }, 3 * env.timing.period,
+                 "the software swap");
+  env.check(engine_state(env) == SeqState::SYNTH_WAIT || engine_state(env) == SeqState::SYNTH,
+            "the engine left SYNTH_WAIT before the software swap");
+  env.wait_until([&] { return env.model().engine().iterations_ended() > ended; }, 20000, "the engine's swap");
+  env.run(4);
+  const uint32_t result = env.apb_read(ENGINE_LAST_RESULT);
+  env.check(result == (uint32_t(c) | RESULT_SWAPPED), format("LAST_RESULT %08x, expected a swap of chain %d", result, c));
+  const uint32_t after = env.apb_read(chain_reg(c, CRB_CH_STATUS));
+  env.check((after & CRB_CH_STATUS_LUT_BANK) == bank, format("CRB_CH_STATUS %08x, expected two flips", after));
+  env.run(2000);
+});
+
+// A loop gain of 0.04 needs an inverse gain of 25, which the alignment limits to 8, so v is a third
+// of x and the fitted table asks for about three times unity, beyond Q2.14. With no saturated entry
+// allowed the iteration is rejected and the bank stays; with the limit at its top the next one swaps.
+TestRegistrar lut_overflow("lut_overflow", 1500000, [](Env &env) {
+  adapting_traffic(env);
+  const int c = CHAINS - 1;
+  crb::ObsConfig config = env.obs.config();
+  config.loop_gain[c] = std::polar(0.04, 0.5);
+  env.obs.configure(config);
+  env.apb_write_ok(ENGINE_CTRL, CRB_ADAPT_MODE_SINGLE | CRB_ADAPT_CTRL_CHECK_OFF);
+  env.apb_write_ok(ENGINE_ENABLE, CRB_ADAPT_ENABLE_CHAIN(c));
+  env.run(10);
+
+  const uint32_t bank = env.apb_read(chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_LUT_BANK;
+  const uint64_t ended = env.model().engine().iterations_ended();
+  env.apb_write_ok(ENGINE_START, start_word(c));
+  env.wait_until([&] { return env.model().engine().iterations_ended() > ended; }, 300000, "the first iteration");
+  env.run(4);
+  const uint32_t result = env.apb_read(ENGINE_LAST_RESULT);
+  const uint32_t saturated = env.apb_read(ENGINE_LAST_SAT);
+  env.apb_read(ENGINE_LAST_ILL);
+  const uint32_t align = env.apb_read(CRB_EXT_ADAPT_BASE + CRB_ADAPT_LAST_ALIGN);
+  env.check(align & CRB_ADAPT_ALIGN_GAIN_SAT, format("LAST_ALIGN %08x, expected the inverse gain limited", align));
+  env.check(result == rejection(c, CRB_ADAPT_REASON_OVERFLOW),
+            format("LAST_RESULT %08x with %u saturated entries, expected %08x", result, saturated,
+                   rejection(c, CRB_ADAPT_REASON_OVERFLOW)));
+  env.check(saturated > 0, "LAST_SAT zero after a LUT overflow");
+  env.check(env.apb_read(reject_counter(c, CRB_ADAPT_REASON_OVERFLOW)) == 1, "LUT overflow counter not 1");
+  env.check((env.apb_read(ENGINE_IRQ_STATUS) & (CRB_ADAPT_IRQ_REJECT | CRB_ADAPT_IRQ_ILL)) == CRB_ADAPT_IRQ_REJECT,
+            "IRQ_STATUS after a LUT overflow: expected REJECT without ILL");
+  env.run(2 * env.timing.period);
+  env.check((env.apb_read(chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_LUT_BANK) == bank,
+            "the bank swapped after a LUT overflow");
+
+  env.apb_write_ok(ENGINE_SAT_LIMIT, CRB_ADAPT_SAT_LIMIT_MASK);
+  env.apb_write_ok(ENGINE_START, start_word(c));
+  env.wait_until([&] { return env.model().engine().iterations_ended() > ended + 1; }, 300000, "the second iteration");
+  env.run(4);
+  const uint32_t second = env.apb_read(ENGINE_LAST_RESULT);
+  const uint32_t second_saturated = env.apb_read(ENGINE_LAST_SAT);
+  env.check(second == (uint32_t(c) | RESULT_SWAPPED),
+            format("LAST_RESULT %08x with %u saturated entries under a limit of %u, expected a swap", second,
+                   second_saturated, CRB_ADAPT_SAT_LIMIT_MASK));
+  std::printf("saturated entries: %u rejected under SAT_LIMIT 0, %u swapped under SAT_LIMIT %u\n", saturated,
+              second_saturated, CRB_ADAPT_SAT_LIMIT_MASK);
+  env.check(second_saturated > 0, "the second table has no saturated entry, so the limit decided nothing");
+  env.run(2000);
+});
+
+// capture memory reads while the adaptation reset is held are refused, from the clock after the
+// setting write's apply clock to the clearing write's apply clock, both edges met by long bursts
+TestRegistrar capture_read_reset("capture_read_reset", 600000, [](Env &env) {
+  adapting_traffic(env);
+  const int c = CHAINS - 1;
+  env.apb_write_ok(ENGINE_CTRL, CRB_ADAPT_MODE_CAPTURE);
+  env.apb_write_ok(ENGINE_START, start_word(c));
+  env.wait_until([&] { return engine_state(env) == SeqState::HOLD; }, 30000, "the held capture");
+  env.apb_write_ok(ENGINE_START, CRB_ADAPT_START_RELEASE);
+  env.run(10);
+
+  auto across = [&](uint32_t base, uint32_t ctrl, int first, int last, const char *what) {
+    auto burst = std::make_shared<AxiBurst>();
+    burst->addr = base;
+    burst->beats = 256;
+    env.axi_queue(burst);
+    env.run(40);
+    env.apb_write_ok(ENGINE_CTRL, ctrl);
+    env.axi_wait(burst);
+    int refused = 0;
+    for (int r : burst->resp) refused += r == crb::AXI_SLVERR;
+    std::printf("burst across the %s: %d of 256 beats refused\n", what, refused);
+    env.check(burst->resp.front() == first && burst->resp.back() == last && refused > 0 && refused < 256,
+              format("the burst across the %s does not change its answer", what));
+  };
+  across(CRB_MEM_TX_CAPTURE_BASE, CRB_ADAPT_MODE_CAPTURE | CRB_ADAPT_CTRL_RESET, crb::AXI_OKAY, crb::AXI_SLVERR,
+         "reset set");
+
+  env.run(20);
+  for (uint32_t base : {uint32_t(CRB_MEM_TX_CAPTURE_BASE), uint32_t(CRB_MEM_OBS_CAPTURE_BASE)}) {
+    auto refused = env.axi_read(base + 0x400, 16);
+    for (int r : refused->resp)
+      env.check(r == crb::AXI_SLVERR, format("capture read at %05x served during the adaptation reset", base));
+  }
+  auto write = env.axi_write(CRB_MEM_TX_CAPTURE_BASE, {0x12345678u});
+  env.check(write->bresp == crb::AXI_SLVERR, "capture write not refused during the adaptation reset");
+
+  across(CRB_MEM_OBS_CAPTURE_BASE, CRB_ADAPT_MODE_CAPTURE, crb::AXI_SLVERR, crb::AXI_OKAY, "reset clear");
+  env.apb_read(ENGINE_STATUS);
+});
+
+// A short lead-in time-out. With dl high throughout, the first qualifying clock is t1 + LEAD_IN, so
+// T = LEAD_IN times out and T = LEAD_IN + 1 captures in the wait's last clock. Without downlink, the
+// round robin visits every chain for HOLDOFF + T + 3 clocks, and a write during a wait reaches the
+// next visit.
+TestRegistrar lead_in_timeout("lead_in_timeout", 1000000, [](Env &env) {
+  adapting_traffic(env);
+  const int c = CHAINS - 1;
+  const uint32_t holdoff = 100, lead_in = 64;
+  env.apb_write_ok(ENGINE_HOLDOFF, holdoff);
+  env.apb_write_ok(ENGINE_LEAD_IN, lead_in);
+  env.apb_write_ok(ENGINE_IRQ_STATUS, 0xf);
+  env.apb_write_ok(ENGINE_CTRL, CRB_ADAPT_MODE_CAPTURE);
+  const uint32_t capture = env.apb_read(ENGINE_LAST_CAPTURE);
+
+  env.apb_write_ok(ENGINE_TIMEOUT, lead_in);
+  uint64_t ended = env.model().engine().iterations_ended();
+  env.apb_write_ok(ENGINE_START, start_word(c));
+  env.wait_until([&] { return env.model().engine().iterations_ended() > ended; }, 1000, "the timed out capture");
+  env.run(4);
+  uint32_t result = env.apb_read(ENGINE_LAST_RESULT);
+  env.check(result == rejection(c, CRB_ADAPT_REASON_UPLINK),
+            format("T = LEAD_IN: LAST_RESULT %08x, expected %08x", result, rejection(c, CRB_ADAPT_REASON_UPLINK)));
+  env.check(env.apb_read(reject_counter(c, CRB_ADAPT_REASON_UPLINK)) == 1, "T = LEAD_IN: uplink counter not 1");
+  env.check(env.apb_read(ENGINE_IRQ_STATUS) == CRB_ADAPT_IRQ_REJECT, "T = LEAD_IN: IRQ_STATUS is not REJECT alone");
+  env.check(env.apb_read(ENGINE_LAST_CAPTURE) == capture, "T = LEAD_IN: LAST_CAPTURE changed with no capture");
+  env.check((env.apb_read(ENGINE_STATUS) & CRB_ADAPT_STATUS_STATE_MASK) == CRB_ADAPT_STATE_IDLE,
+            "T = LEAD_IN: the buffers are held after a time-out");
+
+  env.apb_write_ok(ENGINE_TIMEOUT, lead_in + 1);
+  env.apb_write_ok(ENGINE_START, start_word(c));
+  env.wait_until([&] { return engine_state(env) == SeqState::HOLD; }, 30000, "T = LEAD_IN + 1: the held capture");
+  result = env.apb_read(ENGINE_LAST_RESULT);
+  env.check(result == uint32_t(c), format("T = LEAD_IN + 1: LAST_RESULT %08x, expected a held capture", result));
+  env.apb_write_ok(ENGINE_START, CRB_ADAPT_START_RELEASE);
+  env.apb_write_ok(ENGINE_IRQ_STATUS, 0xf);
+
+  // every chain without downlink in continuous mode, the select watched at the port
+  const uint32_t first = 3000, second = 1800;
+  std::vector<std::pair<uint64_t, int>> moves;
+  int last = env.top().o_obs_chain_sel;
+  env.monitors.push_back([&] {
+    if (env.top().o_obs_chain_sel != last) {
+      last = env.top().o_obs_chain_sel;
+      moves.push_back({env.cycle(), last});
+    }
+  });
+  dl_low(env);
+  env.apb_write_ok(ENGINE_TIMEOUT, first);
+  env.apb_write_ok(ENGINE_CTRL, CRB_ADAPT_MODE_CONTINUOUS);
+  env.apb_write_ok(ENGINE_ENABLE, (1u << CHAINS) - 1u);
+  const uint64_t visits = 2 * CHAINS + 2;
+  ended = env.model().engine().iterations_ended();
+
+  // the select may move once as the engine takes the switch, so the record starts with the second visit
+  env.wait_until([&] { return engine_state(env) == SeqState::SETTLE; }, 100, "the first visit");
+  env.run(10);
+  moves.clear();
+  env.wait_until([&] { return env.model().engine().iterations_ended() >= ended + CHAINS; }, 4 * CHAINS * first,
+                 "the first round of time-outs");
+
+  // a write during a wait reaches the visit after it
+  env.wait_until([&] { return engine_state(env) == SeqState::LEAD_IN; }, 2 * first, "a lead-in wait");
+  env.run(200);
+  env.apb_write_ok(ENGINE_TIMEOUT, second);
+  const size_t changed = moves.size();
+  env.wait_until([&] { return env.model().engine().iterations_ended() >= ended + visits; }, 4 * visits * first,
+                 "the time-outs");
+  env.monitors.pop_back();
+
+  const uint32_t visit_first = holdoff + first + 3, visit_second = holdoff + second + 3;
+  int wrong = 0;
+  for (size_t k = 1; k < moves.size(); k++) {
+    const uint64_t spacing = moves[k].first - moves[k - 1].first;
+    const uint64_t expected = k <= changed ? visit_first : visit_second;
+    const bool next = moves[k].second == (moves[k - 1].second + 1) % CHAINS;
+    std::printf("select %d after %llu clocks%s\n", moves[k].second, (unsigned long long)spacing,
+                spacing == expected && next ? "" : " (wrong)");
+    wrong += spacing != expected || !next;
+  }
+  env.check(moves.size() >= size_t(visits - 1) && wrong == 0,
+            format("%d of %zu select moves off the round robin of HOLDOFF + T + 3 clocks", wrong, moves.size()));
+  for (int chain = 0; chain < CHAINS; chain++)
+    env.check(env.apb_read(reject_counter(chain, CRB_ADAPT_REASON_UPLINK)) >= 2,
+              format("chain %d: fewer than two uplink rejections", chain));
+  env.check(env.apb_read(ENGINE_IRQ_STATUS) == CRB_ADAPT_IRQ_REJECT, "continuous: IRQ_STATUS is not REJECT alone");
+
+  // downlink back: the next visit captures
+  env.timing.dl_always = true;
+  env.wait_until([&] { return engine_state(env) == SeqState::CAPTURE; }, 4 * first, "a capture with downlink");
+  env.apb_read(ENGINE_STATUS);
+  env.apb_write_ok(ENGINE_ENABLE, 0);
+  env.wait_until([&] { return engine_state(env) == SeqState::IDLE; }, 100000, "the drain");
+  env.apb_read(ENGINE_LAST_RESULT);
 });
 
 }  // namespace tb

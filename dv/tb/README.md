@@ -74,6 +74,11 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | chain_reset_swap | a chain reset while chain 0 has an engine swap pending; every chain keeps adapting |
 | adapt_target | closed loop on the two-carrier stimulus at the CFR operating point, recordings for dv/scripts/adapt_target.py (needs `+stimulus=DIR +record=DIR`) |
 | throughput_adapt | one beat per clock on every chain over 10^6 clocks while the engine adapts every chain, with plan changes every 1,000 to 3,000 clocks and a TDD period of 15,000 clocks |
+| switch_holdoff | software takes the switch over (OBS_OVERRIDE) in SETTLE and in LEAD_IN; each iteration ends at once as switch moved, with no capture figures written |
+| synth_waits_swap | a software swap left pending with no strobes keeps the engine in SYNTH_WAIT; strobes again perform it, then the engine's synthesis and swap |
+| lut_overflow | a loop gain of 0.04, which the inverse gain limit turns into a table beyond Q2.14: rejected for LUT overflow under SAT_LIMIT 0 with the bank unchanged, swapped under SAT_LIMIT 0xFFF |
+| capture_read_reset | capture memory bursts across the setting and the clearing of the adaptation reset, and reads and a write during it |
+| lead_in_timeout | lead-in time-out T equal to LEAD_IN and one above it in capture-only mode, then every chain without downlink in continuous mode: select moves every HOLDOFF + T + 3 clocks in round robin, a T written during a wait applies from the next visit, uplink rejections counted |
 
 ## Builds and runs
 
