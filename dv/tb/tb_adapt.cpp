@@ -910,6 +910,207 @@ TestRegistrar align_gains_memory("align_gains_memory", 800000, [](Env &env) { ga
 TestRegistrar align_frac_sweep_wiener("align_frac_sweep_wiener", 1500000,
                                       [](Env &env) { frac_sweep(env, AlignPa::WIENER); });
 
+namespace {
+
+// The fine delay of a capture worked out on the chapter's integer steps, with the values of the
+// refinement that the engine's registers do not show.
+struct Refinement {
+  int peak = 0;
+  int first = 0;  // J0
+  bool refined = false;
+  int64_t n = 0;
+  int64_t w = 0;
+  int64_t quotient = 0;  // before the limit of 16
+  int delay = 0;         // J
+};
+
+struct LagMagnitude {
+  int64_t m = 0;
+  int e = 0;
+  unsigned __int128 value() const { return (unsigned __int128)m << (2 * e); }
+};
+
+int bit_length(uint64_t value) {
+  int bits = 0;
+  for (; value; value >>= 1) bits++;
+  return bits;
+}
+
+uint64_t square_root(uint64_t value) {
+  uint64_t root = uint64_t(std::sqrt(double(value)));
+  while (root * root > value) root--;
+  while ((root + 1) * (root + 1) <= value) root++;
+  return root;
+}
+
+LagMagnitude magnitude(int64_t re, int64_t im) {
+  const uint64_t a = uint64_t(std::llabs(re));
+  const uint64_t b = uint64_t(std::llabs(im));
+  LagMagnitude q;
+  q.e = std::max(0, bit_length(a | b) - 15);
+  const int64_t r = int64_t(a >> q.e);
+  const int64_t i = int64_t(b >> q.e);
+  q.m = r * r + i * i;
+  return q;
+}
+
+// N and W of the parabola through three magnitudes
+void parabola(const LagMagnitude *q, int64_t *n, int64_t *w) {
+  const int top = std::max(q[0].e, std::max(q[1].e, q[2].e));
+  int64_t root[3];
+  for (int k = 0; k < 3; k++) root[k] = int64_t(square_root(uint64_t(q[k].m >> (2 * (top - q[k].e))) << 16));
+  *n = root[2] - root[0];
+  *w = 2 * root[1] - root[0] - root[2];
+}
+
+int interpolator_weight(int mu, int t) {
+  static int table[64][12];
+  static bool filled = false;
+  if (!filled) {
+    auto bessel = [](double x) {
+      double sum = 1.0, term = 1.0;
+      for (int k = 1; k <= 39; k++) {
+        term *= (x / (2.0 * k)) * (x / (2.0 * k));
+        sum += term;
+      }
+      return sum;
+    };
+    for (int m = 0; m < 64; m++) {
+      double h[12], total = 0.0;
+      for (int k = 0; k < 12; k++) {
+        const double x = k - 5 - m / 64.0;
+        const double sinc = x == 0.0 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
+        h[k] = std::abs(x) < 6.0 ? sinc * bessel(6.0 * std::sqrt(1.0 - (x / 6.0) * (x / 6.0))) / bessel(6.0) : 0.0;
+        total += h[k];
+      }
+      for (int k = 0; k < 12; k++) table[m][k] = int(std::floor(16384.0 * h[k] / total + 0.5));
+    }
+    filled = true;
+  }
+  return table[mu][t];
+}
+
+Refinement refinement(const std::vector<crb::Iq> &tx, const std::vector<crb::Iq> &obs) {
+  Refinement r;
+  std::vector<int64_t> re(256), im(256);
+  std::vector<LagMagnitude> q(256);
+  for (int lag = 0; lag < 256; lag++) {
+    for (int n = 7168; n <= 9215; n++) {
+      const crb::Iq &y = obs[size_t(n)];
+      const crb::Iq &x = tx[size_t(n + 128 - lag)];
+      re[size_t(lag)] += int64_t(y.i) * x.i + int64_t(y.q) * x.q;
+      im[size_t(lag)] += int64_t(y.q) * x.i - int64_t(y.i) * x.q;
+    }
+    q[size_t(lag)] = magnitude(re[size_t(lag)], im[size_t(lag)]);
+    if (q[size_t(lag)].value() > q[size_t(r.peak)].value()) r.peak = lag;
+  }
+
+  r.first = 64 * r.peak;
+  if (r.peak > 0 && r.peak < 255) {
+    int64_t n = 0, w = 0;
+    parabola(&q[size_t(r.peak - 1)], &n, &w);
+    if (w > 0) {
+      const int64_t step = (64 * std::llabs(n) + w) / (2 * w);
+      r.first += int(n < 0 ? -step : step);
+    }
+  }
+  r.delay = r.first;
+  if (r.peak < REFINED_FIRST || r.peak > REFINED_LAST) return r;
+
+  r.refined = true;
+  uint64_t all = 0;
+  for (int lag = r.peak - 6; lag <= r.peak + 6; lag++)
+    all |= uint64_t(std::llabs(re[size_t(lag)])) | uint64_t(std::llabs(im[size_t(lag)]));
+  const int shift = std::max(0, bit_length(all) - 15);
+  LagMagnitude z[3];
+  for (int s = -1; s <= 1; s++) {
+    const int point = r.first + 16 * s;
+    const int mu = point & 63;
+    int64_t zr = 0, zi = 0;
+    for (int t = 0; t < 12; t++) {
+      const size_t lag = size_t((point >> 6) - 5 + t);
+      zr += interpolator_weight(mu, t) * (re[lag] >> shift);
+      zi += interpolator_weight(mu, t) * (im[lag] >> shift);
+    }
+    z[s + 1] = magnitude(zr, zi);
+  }
+  parabola(z, &r.n, &r.w);
+  if (r.w > 0) {
+    r.quotient = (16 * std::llabs(r.n) + r.w) / (2 * r.w);
+    const int64_t step = std::min<int64_t>(16, r.quotient);
+    r.delay += int(r.n < 0 ? -step : step);
+  }
+  return r;
+}
+
+// Two noise-like carriers at plus and minus offset of the sample rate on every chain. The correlation
+// then beats at twice the offset, so its magnitude has structure between the integer lags that the
+// parabola through them misses, and the refinement sees it.
+void far_carriers(Env &env, double offset) {
+  for (int c = 0; c < CHAINS; c++) {
+    for (int k = 0; k < CARRIERS && k < 2; k++)
+      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_FREQ(k)), freq_word((k == 0 ? -offset : offset) * 737.28));
+    env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
+  }
+  for (int c = 0; c < CHAINS; c++)
+    env.wait_until([&] { return !(peek(env, chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_PLAN_LOCK); },
+                   4 * SYMBOL, "the far carrier plan");
+  env.run(2000);
+}
+
+enum class RefineCase { LIMIT, HOLLOW };
+
+// Loop delays with fractions spread over a sample. Every case must end with the delay that the
+// chapter's refinement gives, and at least two must land on the wanted case.
+void refine_sweep(Env &env, double offset, RefineCase wanted, int cases) {
+  align_setup(env);
+  far_carriers(env, offset);
+  int failures = 0, reached = 0;
+  for (int index = 0; index < cases; index++) {
+    AlignCase k;
+    k.chain = index % CHAINS;
+    k.loop_delay = 30.0 + 3 * index + double(index) / cases;
+    k.loop_gain = std::polar(0.6, 0.7 * index);
+    const AlignSeen seen = align_run(env, k, 0xffff);
+    const auto &engine = env.model().engine();
+    const Refinement r = refinement(engine.tx_buffer(), engine.obs_buffer());
+    const bool hollow = r.refined && r.w <= 0;
+    const bool limited = r.refined && r.w > 0 && r.quotient > 16;
+    reached += wanted == RefineCase::HOLLOW ? hollow : limited;
+    std::printf("case %2d chain %d: true peak %9.4f, P %3d, J0 %5d, N %9lld, W %9lld, quotient %4lld, J %5d, "
+                "lag %3d frac %2d, flags %d%d%d, result %08x%s%s\n",
+                index, k.chain, true_peak(k), r.peak, r.first, (long long)r.n, (long long)r.w,
+                (long long)r.quotient, r.delay, seen.lag, seen.frac, seen.gain_sat, seen.quality_low, seen.lag_edge,
+                seen.result, hollow ? ", W not positive" : "", limited ? ", quotient limited" : "");
+    auto expect = [&](bool condition, const std::string &what) {
+      if (condition) return;
+      std::printf("FAIL case %d: %s\n", index, what.c_str());
+      failures++;
+    };
+    expect(seen.reason() == 5 && int(seen.result & 3u) == k.chain,
+           format("LAST_RESULT %08x, expected the low peak rejection of chain %d", seen.result, k.chain));
+    expect(r.refined, format("peak lag %d outside the refinement range", r.peak));
+    expect(int(seen.delay()) == r.delay, format("delay %d/64, the refinement gives %d/64", int(seen.delay()), r.delay));
+    if (hollow) expect(r.delay == r.first, "W not positive, yet the delay moved from J0");
+    if (limited) expect(std::abs(r.delay - r.first) == 16, "quotient over 16, yet the delay did not move by 16/64");
+  }
+  env.check(failures == 0, format("%d checks failed over %d captures", failures, cases));
+  env.check(reached >= 2, format("only %d of %d captures reached the %s case", reached, cases,
+                                 wanted == RefineCase::HOLLOW ? "W not positive" : "limited quotient"));
+}
+
+}  // namespace
+
+// the refinement quotient over 16, so the delay moves by exactly a quarter sample from J0
+TestRegistrar align_refine_limit("align_refine_limit", 800000, [](Env &env) {
+  refine_sweep(env, 0.30, RefineCase::LIMIT, 8);
+});
+
+// W zero or negative in the refinement, so the delay stays at J0
+TestRegistrar align_refine_hollow("align_refine_hollow", 800000, [](Env &env) {
+  refine_sweep(env, 0.42, RefineCase::HOLLOW, 12);
+});
+
 // a capture-only capture whose chain is reset during the capture: the engine drains without owning the
 // buffers, so the memory port is served from the end of the capture on
 TestRegistrar drain_readback("drain_readback", 600000, [](Env &env) {

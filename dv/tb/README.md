@@ -79,6 +79,7 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | lut_overflow | a loop gain of 0.04, which the inverse gain limit turns into a table beyond Q2.14: rejected for LUT overflow under SAT_LIMIT 0 with the bank unchanged, swapped under SAT_LIMIT 0xFFF |
 | capture_read_reset | capture memory bursts across the setting and the clearing of the adaptation reset, and reads and a write during it |
 | lead_in_timeout | lead-in time-out T equal to LEAD_IN and one above it in capture-only mode, then every chain without downlink in continuous mode: select moves every HOLDOFF + T + 3 clocks in round robin, a T written during a wait applies from the next visit, uplink rejections counted |
+| align_refine_limit, align_refine_hollow | carriers at plus and minus 0.30 and 0.42 of the sample rate, so the correlation beats between integer lags; the delay of every capture equals the chapter's refinement worked out by the testbench from the capture, and at least two captures reach a quotient over 16 (W not positive) |
 
 ## Builds and runs
 
