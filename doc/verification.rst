@@ -159,7 +159,7 @@ Test plan
 Cover points
 ~~~~~~~~~~~~
 
-Each situation below is a ``cover property`` in the module where it is visible, and ``make coverage`` fails when one is never reached. The last column names tests that reached it in the run given under Coverage. The 32-bit counters have no cover point, because no simulation reaches 2^32 events. The saturation of ``crb_sat_counter`` at its shipped width is proved by ``make formal-counter``, and that of the sequencer's iteration clock count is not checked.
+Each situation below is a ``cover property`` in the module where it is visible, and ``make coverage`` fails when one is never reached. The last column names tests that reached it in the run given under Coverage, or, for a point first reached by a test added after that run, in that test's own run on the coverage build. The 32-bit counters have no cover point, because no simulation reaches 2^32 events. The saturation of ``crb_sat_counter`` at its shipped width is proved by ``make formal-counter``, and that of the sequencer's iteration clock count is not checked.
 
 .. list-table::
    :header-rows: 1
@@ -344,7 +344,7 @@ Each situation below is a ``cover property`` in the module where it is visible, 
    * - ``c_bus_read_in_engine_reset``
      - ``crb_capture``
      - a capture memory read during the adaptation reset alone
-     - not reached
+     - top: capture_read_reset
    * - ``c_refine_skipped``
      - ``crb_align``
      - the fine-delay refinement is skipped because the peak lag is below 6 or above 249
@@ -352,11 +352,11 @@ Each situation below is a ``cover property`` in the module where it is visible, 
    * - ``c_refine_limit``
      - ``crb_align``
      - the refinement quotient is limited to 16 with W positive
-     - not reached
+     - top: align_refine_limit, align_refine_hollow
    * - ``c_refine_hollow``
      - ``crb_align``
      - W is zero or negative in the refinement
-     - not reached
+     - top: align_refine_hollow
    * - ``c_reject_uplink``
      - ``crb_adapt_seq``
      - iteration rejected for uplink
@@ -396,11 +396,11 @@ Each situation below is a ``cover property`` in the module where it is visible, 
    * - ``c_reject_overflow``
      - ``crb_adapt_seq``
      - iteration rejected for LUT saturations above the limit
-     - not reached
+     - top: lut_overflow
    * - ``c_switch_in_holdoff``
      - ``crb_adapt_seq``
      - the switch moves during the settling holdoff or the lead-in
-     - not reached
+     - top: switch_holdoff
    * - ``c_lead_in_timeout``
      - ``crb_adapt_seq``
      - the lead-in times out with no downlink
@@ -412,7 +412,7 @@ Each situation below is a ``cover property`` in the module where it is visible, 
    * - ``c_synth_waits_swap``
      - ``crb_adapt_seq``
      - synthesis waits for a swap that software left pending
-     - not reached
+     - top: synth_waits_swap
    * - ``c_abort_in_synth``
      - ``crb_adapt_seq``
      - an enable clear or chain reset aborts synthesis
@@ -818,6 +818,28 @@ Test plan
    * - adaptation reset around the end of a capture-only iteration
      - top: reset_capture_end
      - passing
+   * - switch taken over by software in SETTLE and in LEAD_IN rejects at once
+     - top: switch_holdoff
+     - passing
+   * - synthesis waits in SYNTH_WAIT while a software swap is pending
+     - top: synth_waits_swap
+     - passing
+   * - saturated LUT entries above SAT_LIMIT reject the table, a limit above
+       them lets it swap
+     - top: lut_overflow
+     - passing
+   * - capture memory accesses refused exactly in the clocks of the
+       adaptation reset
+     - top: capture_read_reset
+     - passing
+   * - lead-in time-out at T = LEAD_IN and T = LEAD_IN + 1, the round robin
+       over chains without downlink, a time-out written during a wait
+     - top: lead_in_timeout
+     - passing
+   * - fine delay refinement with the quotient limited to 16 and with W zero
+       or negative, the delay equal to the chapter's arithmetic on the capture
+     - top: align_refine_limit, align_refine_hollow
+     - passing
    * - 48 dBc ACLR and -38 dB NMSE within five iterations, 150,000 clocks per
        iteration, every chain
      - ``make adapt-target`` (shipped build)
@@ -969,7 +991,8 @@ Faults found
 
 A reading of the engine's RTL against its chapters found the first three
 faults below, each shown first on a scratch bench and then fixed with a
-top-level test. The mutant table found the fourth.
+top-level test. The mutant table found the fourth, and a new top-level test
+found the fifth, which was in the model.
 
 * A software swap still pending when ENABLE[c] was set went live with the
   engine's branch delays, because the chain chose the delays by the ownership
@@ -986,6 +1009,12 @@ top-level test. The mutant table found the fourth.
 * The alignment's read flags were not tied to a read by any check, so a fault
   that set the correlation flag in every clock (mutant M50) went unseen. An
   assertion now requires each flag to come with exactly one buffer read.
+* The model decided a capture region beat by the adaptation reset of the
+  clock before the beat, so it answered one clock late at both edges of the
+  reset. It refused a beat in the clock after the apply clock of the write
+  that clears RESET, which the RTL served as the adaptation chapter requires
+  (capture_read_reset). The model was corrected, and the test now meets both
+  edges with bursts.
 
 Not run
 ~~~~~~~
@@ -1526,8 +1555,9 @@ row_1r1w_64x100 (1 row, 2 columns). No grid can use ``fakeram7_256x256`` or
 ``fakeram7_64x256`` (interface specification, Memories), so their models are
 in no build.
 
-The reduced top-level suite takes 28 min of CPU time on the macro build (all
-73 tests passed, ``dv/tb/tests_reduced.txt`` run on the macro build by hand),
+The reduced top-level suite took 28 min of CPU time on the macro build (all
+73 tests of that time passed, ``dv/tb/tests_reduced.txt`` run on the macro
+build by hand),
 too much to add to CI. ``tb-test-macros`` runs seven of its tests instead:
 capture_checks, one whole iteration through capture, alignment, accumulation,
 solution and synthesis, which writes and reads both capture grids, the
