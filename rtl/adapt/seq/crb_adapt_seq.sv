@@ -74,7 +74,6 @@ module crb_adapt_seq
 );
 
   localparam logic [CHAIN_IDX_W-1:0] CHAIN_LAST = CHAIN_IDX_W'(NUM_CHAINS - 1);
-  localparam logic [LEAD_IN_TIMEOUT_W-1:0] TIMEOUT = '1;
 
   crb_seq_state_t                          state_r;
   crb_seq_state_t                          state_nxt;
@@ -92,6 +91,7 @@ module crb_adapt_seq
   logic            [    CAP_LEAD_IN_W-1:0] run_nxt;
   logic            [    CAP_HOLDOFF_W-1:0] holdoff_r;
   logic            [    CAP_LEAD_IN_W-1:0] lead_in_r;
+  logic            [LEAD_IN_TIMEOUT_W-1:0] timeout_r;
   logic            [         REASON_W-1:0] reason_r;
   logic            [         REASON_W-1:0] reason_nxt;
   logic                                    swapped_r;
@@ -266,8 +266,9 @@ module crb_adapt_seq
           rejected_nxt = 1'b1;
           reason_nxt = REASON_SWITCH;
         end else if (count_r == LEAD_IN_TIMEOUT_W'(holdoff_r)) begin
+          // count the lead-in clocks from one, so the time-out compares against the field itself
           state_nxt = SEQ_LEAD_IN;
-          count_nxt = '0;
+          count_nxt = LEAD_IN_TIMEOUT_W'(1);
           run_nxt   = '0;
         end else begin
           count_nxt = count_r + 1'b1;
@@ -282,7 +283,7 @@ module crb_adapt_seq
         end else if (i_cfg.check_off || (dl && (run_r >= lead_in_r))) begin
           state_nxt = SEQ_CAPTURE;
           cap_start_nxt = 1'b1;
-        end else if (count_r == TIMEOUT) begin
+        end else if (count_r == timeout_r) begin
           state_nxt = SEQ_END;
           rejected_nxt = 1'b1;
           reason_nxt = REASON_UPLINK;
@@ -478,6 +479,7 @@ module crb_adapt_seq
     if ((state_r == SEQ_IDLE) && (state_nxt == SEQ_SETTLE)) begin
       holdoff_r <= i_cfg.holdoff;
       lead_in_r <= i_cfg.lead_in;
+      timeout_r <= i_cfg.lead_in_timeout;
     end
     if (cap_start_nxt) begin
       fit_cfg_r.basis <= i_basis;
@@ -585,6 +587,18 @@ module crb_adapt_seq
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == SEQ_IDLE)
   else $error("crb_adapt_seq: start pulse outside IDLE");
 
+  a_lead_in_within_timeout :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_LEAD_IN) && (timeout_r != '0) |-> (count_r != '0) && (count_r <= timeout_r))
+  else $error("crb_adapt_seq: lead-in wait past its time-out");
+
+  a_lead_in_timeout_rejects :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (state_r == SEQ_LEAD_IN) && !abort && !switch_moved && !i_cfg.check_off
+    && !(dl && (run_r >= lead_in_r)) && (count_r == timeout_r)
+    |=> (state_r == SEQ_END) && rejected_r && (reason_r == REASON_UPLINK))
+  else $error("crb_adapt_seq: lead-in time-out without an uplink rejection");
+
   // rejections
   c_reject_uplink :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -633,7 +647,7 @@ module crb_adapt_seq
 
   c_lead_in_timeout :
   cover property (@(posedge i_clk) disable iff (!i_rst_n)
-    (state_r == SEQ_LEAD_IN) && !i_cfg.check_off && !(dl && (run_r >= lead_in_r)) && (count_r == TIMEOUT));
+    (state_r == SEQ_LEAD_IN) && !i_cfg.check_off && !(dl && (run_r >= lead_in_r)) && (count_r == timeout_r));
 
   // unchecked captures and aborts
   c_zero_set_solved :

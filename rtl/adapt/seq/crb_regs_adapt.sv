@@ -49,6 +49,7 @@ module crb_regs_adapt
   // register reset values
   localparam logic [CAP_HOLDOFF_W-1:0] HOLDOFF_RESET = 16'h0200;
   localparam logic [CAP_LEAD_IN_W-1:0] LEAD_IN_RESET = 16'h0100;
+  localparam logic [LEAD_IN_TIMEOUT_W-1:0] LEAD_IN_TIMEOUT_RESET = 24'h40_0000;
   localparam logic [SAMPLE_W-2:0] CLIP_LEVEL_RESET = 15'h7fff;
   localparam logic [POWER_W-1:0] POWER_MIN_RESET = 32'h0000_0001;
   localparam logic [SAMPLE_W-1:0] PEAK_MIN_RESET = 16'h4000;
@@ -74,57 +75,59 @@ module crb_regs_adapt
     AREG_PEAK_MIN,
     AREG_RHO,
     AREG_SAT_LIMIT,
+    AREG_LEAD_IN_TIMEOUT,
     AREG_SOLVER,
     AREG_LAST,
     AREG_COUNTER
   } crb_adapt_reg_t;
 
   // settings
-  logic           [                1:0]                 mode_r;
-  logic                                                 check_off_r;
-  logic                                                 obs_override_r;
-  logic                                                 reset_r;
-  crb_seq_event_t                                       seen_event;
-  logic                                                 enable_r        [NUM_CHAINS];
-  logic           [  CAP_HOLDOFF_W-1:0]                 holdoff_r;
-  logic           [  CAP_LEAD_IN_W-1:0]                 lead_in_r;
-  logic           [CAP_OBS_DELAY_W-1:0]                 obs_delay_r;
-  logic           [       SAMPLE_W-2:0]                 clip_level_r;
-  logic           [    CAP_COUNT_W-1:0]                 clip_limit_r;
-  logic           [        POWER_W-1:0]                 tx_power_min_r;
-  logic           [        POWER_W-1:0]                 obs_power_min_r;
-  logic           [       SAMPLE_W-1:0]                 peak_min_r;
-  logic           [          RHO_W-1:0]                 rho_r;
-  logic           [LUT_SAT_COUNT_W-1:0]                 sat_limit_r;
-  logic           [     NUM_SOLVER-1:0][APB_DATA_W-1:0] solver_r;
+  logic [1:0] mode_r;
+  logic check_off_r;
+  logic obs_override_r;
+  logic reset_r;
+  crb_seq_event_t seen_event;
+  logic enable_r[NUM_CHAINS];
+  logic [CAP_HOLDOFF_W-1:0] holdoff_r;
+  logic [CAP_LEAD_IN_W-1:0] lead_in_r;
+  logic [CAP_OBS_DELAY_W-1:0] obs_delay_r;
+  logic [SAMPLE_W-2:0] clip_level_r;
+  logic [CAP_COUNT_W-1:0] clip_limit_r;
+  logic [POWER_W-1:0] tx_power_min_r;
+  logic [POWER_W-1:0] obs_power_min_r;
+  logic [SAMPLE_W-1:0] peak_min_r;
+  logic [RHO_W-1:0] rho_r;
+  logic [LUT_SAT_COUNT_W-1:0] sat_limit_r;
+  logic [LEAD_IN_TIMEOUT_W-1:0] lead_in_timeout_r;
+  logic [NUM_SOLVER-1:0][APB_DATA_W-1:0] solver_r;
 
   // actions and interrupts
-  logic                                                 start_r;
-  logic           [    CHAIN_IDX_W-1:0]                 start_chain_r;
-  logic                                                 release_r;
-  logic           [          IRQ_W-1:0]                 irq_status_r;
-  logic           [          IRQ_W-1:0]                 irq_enable_r;
-  logic           [          IRQ_W-1:0]                 irq_set;
-  crb_reg_rsp_t                                         rsp_r;
+  logic start_r;
+  logic [CHAIN_IDX_W-1:0] start_chain_r;
+  logic release_r;
+  logic [IRQ_W-1:0] irq_status_r;
+  logic [IRQ_W-1:0] irq_enable_r;
+  logic [IRQ_W-1:0] irq_set;
+  crb_reg_rsp_t rsp_r;
 
   // figures
-  logic           [       NUM_LAST-1:0][APB_DATA_W-1:0] last_r;
-  logic           [        COUNT_W-1:0]                 count           [NUM_CHAINS] [NUM_COUNTERS];
+  logic [NUM_LAST-1:0][APB_DATA_W-1:0] last_r;
+  logic [COUNT_W-1:0] count[NUM_CHAINS][NUM_COUNTERS];
 
   // access decode
-  crb_adapt_reg_t                                       kind;
-  logic           [                3:0]                 index;
-  logic           [    CHAIN_IDX_W-1:0]                 chain_index;
-  logic           [     APB_DATA_W-1:0]                 value;
-  logic           [     APB_DATA_W-1:0]                 current;
-  logic           [     APB_DATA_W-1:0]                 merged;
-  logic           [     APB_DATA_W-1:0]                 status_value;
-  logic           [          IRQ_W-1:0]                 w1c_mask;
-  logic                                                 start_action;
-  logic                                                 release_action;
-  logic                                                 refused;
-  logic                                                 access_err;
-  logic                                                 write_en;
+  crb_adapt_reg_t kind;
+  logic [3:0] index;
+  logic [CHAIN_IDX_W-1:0] chain_index;
+  logic [APB_DATA_W-1:0] value;
+  logic [APB_DATA_W-1:0] current;
+  logic [APB_DATA_W-1:0] merged;
+  logic [APB_DATA_W-1:0] status_value;
+  logic [IRQ_W-1:0] w1c_mask;
+  logic start_action;
+  logic release_action;
+  logic refused;
+  logic access_err;
+  logic write_en;
 
   // address decode
   always_comb begin
@@ -148,6 +151,7 @@ module crb_regs_adapt
         5'h0e:   kind = AREG_PEAK_MIN;
         5'h0f:   kind = AREG_RHO;
         5'h10:   kind = AREG_SAT_LIMIT;
+        5'h11:   kind = AREG_LEAD_IN_TIMEOUT;
         5'h14, 5'h15, 5'h16, 5'h17, 5'h18: begin
           kind  = AREG_SOLVER;
           index = 4'(i_cmd.offset[6:2] - 5'h14);
@@ -193,6 +197,7 @@ module crb_regs_adapt
       AREG_PEAK_MIN: current[SAMPLE_W-1:0] = peak_min_r;
       AREG_RHO: current[RHO_W-1:0] = rho_r;
       AREG_SAT_LIMIT: current[LUT_SAT_COUNT_W-1:0] = sat_limit_r;
+      AREG_LEAD_IN_TIMEOUT: current[LEAD_IN_TIMEOUT_W-1:0] = lead_in_timeout_r;
       AREG_SOLVER: begin
         for (int n = 0; n < NUM_SOLVER; n++) begin
           if (32'(index) == n) current = solver_r[n];
@@ -224,12 +229,13 @@ module crb_regs_adapt
 
     case (kind)
       AREG_CTRL: refused = merged[1:0] == 2'd3;
+      AREG_LEAD_IN_TIMEOUT: refused = merged[LEAD_IN_TIMEOUT_W-1:0] == '0;
       AREG_START: begin
         refused = (start_action && ((mode_r == MODE_CONTINUOUS) || (i_state != SEQ_IDLE) || reset_r
                   || (32'(i_cmd.wdata[5:4]) >= NUM_CHAINS)))
                 || (release_action && (i_state != SEQ_HOLD));
       end
-      default:   refused = 1'b0;
+      default: refused = 1'b0;
     endcase
 
     access_err = (kind == AREG_NONE) || (i_cmd.write && refused);
@@ -258,17 +264,18 @@ module crb_regs_adapt
       obs_override_r <= 1'b0;
       reset_r        <= 1'b0;
       for (int c = 0; c < NUM_CHAINS; c++) enable_r[c] <= 1'b0;
-      holdoff_r       <= HOLDOFF_RESET;
-      lead_in_r       <= LEAD_IN_RESET;
-      obs_delay_r     <= '0;
-      clip_level_r    <= CLIP_LEVEL_RESET;
-      clip_limit_r    <= '0;
-      tx_power_min_r  <= POWER_MIN_RESET;
-      obs_power_min_r <= POWER_MIN_RESET;
-      peak_min_r      <= PEAK_MIN_RESET;
-      rho_r           <= RHO_RESET;
-      sat_limit_r     <= '0;
-      solver_r        <= SOLVER_RESET;
+      holdoff_r         <= HOLDOFF_RESET;
+      lead_in_r         <= LEAD_IN_RESET;
+      obs_delay_r       <= '0;
+      clip_level_r      <= CLIP_LEVEL_RESET;
+      clip_limit_r      <= '0;
+      tx_power_min_r    <= POWER_MIN_RESET;
+      obs_power_min_r   <= POWER_MIN_RESET;
+      peak_min_r        <= PEAK_MIN_RESET;
+      rho_r             <= RHO_RESET;
+      sat_limit_r       <= '0;
+      lead_in_timeout_r <= LEAD_IN_TIMEOUT_RESET;
+      solver_r          <= SOLVER_RESET;
     end else if (write_en) begin
       case (kind)
         AREG_CTRL: begin
@@ -292,6 +299,7 @@ module crb_regs_adapt
         AREG_PEAK_MIN: peak_min_r <= merged[SAMPLE_W-1:0];
         AREG_RHO: rho_r <= merged[RHO_W-1:0];
         AREG_SAT_LIMIT: sat_limit_r <= merged[LUT_SAT_COUNT_W-1:0];
+        AREG_LEAD_IN_TIMEOUT: lead_in_timeout_r <= merged[LEAD_IN_TIMEOUT_W-1:0];
         AREG_SOLVER: begin
           for (int n = 0; n < NUM_SOLVER; n++) begin
             if (32'(index) == n) solver_r[n] <= sfloat_to_bits(sfloat_from_bits(merged));
@@ -426,6 +434,7 @@ module crb_regs_adapt
     o_cfg.obs_override       = obs_override_r;
     o_cfg.holdoff            = holdoff_r;
     o_cfg.lead_in            = lead_in_r;
+    o_cfg.lead_in_timeout    = lead_in_timeout_r;
     o_cfg.obs_delay          = obs_delay_r;
     o_cfg.clip_level         = clip_level_r;
     o_cfg.clip_limit         = clip_limit_r;
@@ -452,6 +461,10 @@ module crb_regs_adapt
   a_mode_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) mode_r != 2'd3)
   else $error("crb_regs_adapt: reserved mode");
+
+  a_lead_in_timeout_nonzero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) lead_in_timeout_r != '0)
+  else $error("crb_regs_adapt: zero lead-in time-out");
 
   a_start_idle :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) start_r |-> $past(i_state == SEQ_IDLE) && $past(!reset_r))

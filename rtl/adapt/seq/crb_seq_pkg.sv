@@ -5,7 +5,7 @@ package crb_seq_pkg;
 
   localparam int LUT_SAT_COUNT_W = 12;
   localparam int ITER_CLOCKS_W = 32;
-  localparam int LEAD_IN_TIMEOUT_W = 22;
+  localparam int LEAD_IN_TIMEOUT_W = 24;
   localparam int RHO_W = 16;
 
   // sequencer modes
@@ -56,20 +56,21 @@ package crb_seq_pkg;
 
   // settings of block 0x8000
   typedef struct packed {
-    logic [1:0]                 mode;
-    logic                       check_off;
-    logic                       obs_override;
-    logic [CAP_HOLDOFF_W-1:0]   holdoff;
-    logic [CAP_LEAD_IN_W-1:0]   lead_in;
-    logic [CAP_OBS_DELAY_W-1:0] obs_delay;
-    logic [SAMPLE_W-2:0]        clip_level;
-    logic [CAP_COUNT_W-1:0]     clip_limit;
-    logic [POWER_W-1:0]         tx_power_min;
-    logic [POWER_W-1:0]         obs_power_min;
-    logic [SAMPLE_W-1:0]        peak_min;
-    logic [RHO_W-1:0]           rho;
-    logic [LUT_SAT_COUNT_W-1:0] sat_limit;
-    crb_solver_cfg_t            solver;
+    logic [1:0]                   mode;
+    logic                         check_off;
+    logic                         obs_override;
+    logic [CAP_HOLDOFF_W-1:0]     holdoff;
+    logic [CAP_LEAD_IN_W-1:0]     lead_in;
+    logic [LEAD_IN_TIMEOUT_W-1:0] lead_in_timeout;
+    logic [CAP_OBS_DELAY_W-1:0]   obs_delay;
+    logic [SAMPLE_W-2:0]          clip_level;
+    logic [CAP_COUNT_W-1:0]       clip_limit;
+    logic [POWER_W-1:0]           tx_power_min;
+    logic [POWER_W-1:0]           obs_power_min;
+    logic [SAMPLE_W-1:0]          peak_min;
+    logic [RHO_W-1:0]             rho;
+    logic [LUT_SAT_COUNT_W-1:0]   sat_limit;
+    crb_solver_cfg_t              solver;
   } crb_seq_cfg_t;
 
   // events of the sequencer for the register block
