@@ -404,7 +404,7 @@ Each situation below is a ``cover property`` in the module where it is visible, 
    * - ``c_lead_in_timeout``
      - ``crb_adapt_seq``
      - the lead-in times out with no downlink
-     - not reached
+     - top: lead_in_timeout
    * - ``c_zero_set_solved``
      - ``crb_adapt_seq``
      - an all-zero coefficient set reaches the solution check
@@ -1903,7 +1903,7 @@ The figures below are those of ``make coverage`` in a run of ``.ci/run`` from a 
      - every one
      - 59 of 66, missed (the other 7 are listed as known issues)
 
-The seven cover points not reached are ``c_reject_overflow``, ``c_synth_waits_swap``, ``c_switch_in_holdoff`` and ``c_lead_in_timeout`` of the sequencer, ``c_bus_read_in_engine_reset`` of the capture unit and ``c_refine_limit`` and ``c_refine_hollow`` of the alignment engine. No top-level test sets a saturation limit that a table exceeds, leaves a software swap pending when synthesis starts, moves the switch during the holdoff or the lead-in, holds the lead-in without downlink until the time-out of CRB_ADAPT_LEAD_IN_TIMEOUT (2^22 clocks after reset, and no test writes a shorter one), or reads a capture region while the adaptation reset alone is applied. No top-level capture in the suites drives the refinement's quotient to its limit of 16 or makes W zero or negative.
+In that run seven cover points were not reached: ``c_reject_overflow``, ``c_synth_waits_swap``, ``c_switch_in_holdoff`` and ``c_lead_in_timeout`` of the sequencer, ``c_bus_read_in_engine_reset`` of the capture unit and ``c_refine_limit`` and ``c_refine_hollow`` of the alignment engine. The tests lut_overflow, synth_waits_swap, switch_holdoff, lead_in_timeout, capture_read_reset, align_refine_limit and align_refine_hollow were added after that run, and each reaches its point in its own run on the coverage build of the reduced top level. The figures in the table have not been measured again with them.
 
 Files under 90 % are the clamp functions whose arms end in ``return`` (``crb_dpd_sum``, ``crb_duc_combiner``, ``crb_duc_halfband``, ``crb_duc_x3``, ``crb_align_farrow``), ``crb_align_apply``, whose output clamps no test takes, and ``crb_sat_counter``, whose saturation no simulation reaches.
 
