@@ -4,7 +4,9 @@
 Candidate lines are logic lines of the units' RTL outside assertion blocks that at
 least one operator of the fixed list applies to. Control and datapath lines are drawn
 separately with shuf from a seeded byte stream, so the draw is repeatable. Rows already
-in the table are kept and their lines are not drawn again.
+in the table are kept and their lines are not drawn again. Files named with --files get
+at least one row each, in the class that keeps the split even, and within a file listed
+in RANGES only the named lines are drawn.
 """
 
 import argparse
@@ -43,6 +45,14 @@ GENERATED = {
     "rtl/duc/crb_duc_coef_pkg.sv",
     "rtl/oc/crb_oc_table_pkg.sv",
     "rtl/pkg/crb_rsqrt_seed_pkg.sv",
+}
+
+# line ranges drawn from when a file is named with --files
+RANGES = {
+    # swap decision, pending flag and bank of the actuator
+    "rtl/dpd/crb_dpd_actuator.sv": [(163, 189)],
+    # each branch's bank flip and branch-delay load at the swap, placed once per branch by the actuator
+    "rtl/dpd/crb_dpd_branch.sv": [(61, 79)],
 }
 
 # fixed operator list: name, pattern, replacement (first match on the line only)
@@ -156,6 +166,7 @@ def main():
     parser.add_argument("--seed", default="crabapple-mutants-1")
     parser.add_argument("--scratch", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--units", nargs="*", help="draw only from these units")
+    parser.add_argument("--files", nargs="*", help="draw at least one line from each of these files")
     args = parser.parse_args()
 
     scratch = pathlib.Path(args.scratch)
@@ -165,22 +176,49 @@ def main():
     taken = {(row[3], row[4]) for row in existing}
 
     pools = {"control": [], "data": []}
+    per_file = {}
     for unit, (globs, _) in UNITS.items():
         if args.units and unit not in args.units:
             continue
         for pattern in globs:
             for path in sorted(ROOT.glob(pattern)):
                 relative = path.relative_to(ROOT).as_posix()
-                if relative in GENERATED:
+                if relative in GENERATED or (args.files and relative not in args.files):
                     continue
                 for number, text in candidate_lines(path):
                     if (relative, str(number)) in taken or not applicable(text):
                         continue
-                    pools[classify(unit, text)].append(f"{unit}\t{relative}\t{number}")
+                    if args.files and relative in RANGES and not any(
+                            first <= number <= last for first, last in RANGES[relative]):
+                        continue
+                    entry = f"{unit}\t{relative}\t{number}"
+                    pools[classify(unit, text)].append(entry)
+                    per_file.setdefault(relative, []).append(entry)
 
     half = args.count // 2
-    drawn = shuf(pools["control"], half, args.seed + ":control", scratch)
-    drawn += shuf(pools["data"], args.count - half, args.seed + ":data", scratch)
+    drawn = []
+    if args.files:
+        missing = [name for name in args.files if name not in per_file]
+        if missing or len(args.files) > args.count:
+            sys.exit(f"no candidate line in {' '.join(missing)}" if missing else "fewer rows than files")
+
+        # one line per file from the class that is behind, then the rest from the pools
+        for name in args.files:
+            control = sum(entry in pools["control"] for entry in drawn)
+            kinds = ["control", "data"] if 2 * control <= len(drawn) else ["data", "control"]
+            for kind in kinds:
+                lines = [entry for entry in per_file[name] if entry in pools[kind]]
+                if lines:
+                    drawn += shuf(lines, 1, f"{args.seed}:{pathlib.Path(name).stem}", scratch)
+                    break
+        control = sum(entry in pools["control"] for entry in drawn)
+        rest = {kind: [entry for entry in pools[kind] if entry not in drawn] for kind in pools}
+        data = len(drawn) - control
+        drawn += shuf(rest["control"], half - control, args.seed + ":control", scratch)
+        drawn += shuf(rest["data"], args.count - half - data, args.seed + ":data", scratch)
+    else:
+        drawn = shuf(pools["control"], half, args.seed + ":control", scratch)
+        drawn += shuf(pools["data"], args.count - half, args.seed + ":data", scratch)
 
     picker = random.Random(args.seed)
     next_id = 1 + max((int(row[0][1:]) for row in existing), default=0)
