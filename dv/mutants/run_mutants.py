@@ -94,7 +94,11 @@ def run(command, cwd, log, limit, usage, cache=None):
 
 
 def prove_equivalent(row, proof, tree, logs, limit, usage):
-    """Prove with eqy that the mutated module equals the original one."""
+    """Prove with eqy that the mutated module equals the original one.
+
+    The proof runs on smtbmc. eqy's sat strategy passed a register whose next state was inverted,
+    so it cannot tell a fault behind a register from an equivalent one.
+    """
     sources = proof["sources"].split()
     gold = " ".join(str(ROOT / name) for name in sources)
     gate = " ".join(str(tree / name) for name in sources)
@@ -103,7 +107,7 @@ def prove_equivalent(row, proof, tree, logs, limit, usage):
     config.write_text(
         f"[gold]\nread_slang {gold} --top {top}\nprep -top {top}\n\n"
         f"[gate]\nread_slang {gate} --top {top}\nprep -top {top}\n\n"
-        "[strategy sat]\nuse sat\ndepth 10\n"
+        "[strategy sby]\nuse sby\ndepth 10\nengine smtbmc yices\n"
     )
     status = run(["eqy", "-f", "-d", str(logs / "equivalence"), str(config)], logs, logs / "equivalence.log", limit,
                  usage)
