@@ -1830,8 +1830,10 @@ Results
      - ``formal``
    * - deliberate one-line RTL faults of the mutant table caught
      - every row, at most two waived
-     - 50 rows: 46 killed by their tests, 2 proved equivalent with eqy (M18,
-       M21), 2 waived with their reasons (M43, M44)
+     - 66 rows, missed: 61 killed by their tests, 2 proved equivalent with
+       eqy (M18, M21), 2 waived with their reasons (M43, M44), M53 survived;
+       M51 to M66 and both proofs were run on this revision, the other rows
+       come from the previous whole-table run
      - ``mutants``
    * - line and branch coverage of the RTL, and the test plan's cover points
      - 90 % each, every cover point
@@ -1870,6 +1872,132 @@ Results
 The crest-factor target was attempted twice. The first sweep of thresholds, grouping window and windowed pulses reached 2.75 % EVM at 7.5 dB. The second tried least-squares pulse designs, threshold schedules and several hardware variants (an excess scale, more peaks per window, more stages, longer pulses, more generators) in the floating-point twin. The best configuration, a least-squares pulse that keeps the CFR-added ACLR at or above 58 dB, gives 2.59 %. Peak cancellation reaches 2.0 % at 7.5 dB only with a pulse whose out-of-channel energy lowers the ACLR to about 44 dB, which is under the 45 dB limit for the radio, so the target is listed as missed.
 
 The third attempt bounded what any CFR can reach on this signal. Three ideal references in the floating-point twin (iterated clip and filter onto the occupied subcarriers, the least-energy correction on those subcarriers that limits every sample, and the same with the largest samples left free within the 0.01 % allowance) give 2.63 %, 2.61 % and 2.36 % at 7.5 dB. None reaches 2.0 %, so the miss does not belong to the implementation, and the RTL figure of 2.59 % lies between them. Peak cancellation reaches 2.48 %, 2.31 % and 2.07 % for a CFR-added ACLR of 55, 50 and 45 dB. The method, the convergence and the self-check of the references are given in the CFR chapter, section Crest-factor results.
+
+Mutant table
+------------
+
+The mutant table (``dv/mutants/mutants.tsv``) lists deliberate test bugs, one
+changed line each, which the runner applies to a copy of the tree and never to
+the tree itself. ``dv/mutants/draw_mutants.py`` draws the lines with shuf from a
+seeded stream, half on control lines and half on datapath lines, and picks each
+line's fault from a fixed operator list. Every row names the suite, or the
+single test as ``suite:test``, that must catch it. A row is killed when that
+test fails, an RTL assertion or the cycle watchdog included. A build error or
+a wall-clock time-out is no kill.
+
+Rows M51 to M66 cover the units that had no row or only a waived one. The
+script's ``--files`` option gives each named file at least one row, in the
+class that keeps the split even. In the actuator only the swap logic is drawn,
+by the line ranges that the script lists: the swap decision and bank of
+``crb_dpd_actuator`` and the bank flip and branch-delay load of
+``crb_dpd_branch``. M51 to M64 were drawn with seed ``crabapple-mutants-2``
+and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
+
+.. list-table:: Rows M51 to M66 (``dv/mutants/run_mutants.py --only``, at most three rows at a time)
+   :header-rows: 1
+   :widths: 8 40 14 26 12
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - M51
+     - ``crb_lut_synth.sv`` line 158
+     - and-to-or
+     - ``tb-test:synth_stop_convert``
+     - killed, 34 s
+   * - M52
+     - ``crb_lut_synth_step.sv`` line 46
+     - false-to-true
+     - ``tb-test:synth_stop_convert``
+     - killed, 46 s
+   * - M53
+     - ``crb_lut_synth_conv.sv`` line 91
+     - false-to-true
+     - ``tb-test:synth_stop_convert``
+     - survived, 45 s
+   * - M54
+     - ``crb_dpd_actuator.sv`` line 172
+     - false-to-true
+     - ``dpd-unit``
+     - killed, 3 s
+   * - M55
+     - ``crb_dpd_branch.sv`` line 69
+     - invert-if
+     - ``dpd-unit``
+     - killed, 4 s
+   * - M56
+     - ``crb_oc_gate.sv`` line 38
+     - invert-if
+     - ``oc-unit``
+     - killed, 1 s
+   * - M57
+     - ``crb_oc_correct.sv`` line 71
+     - add-to-sub
+     - ``oc-unit``
+     - killed, 2 s
+   * - M58
+     - ``crb_adapt_own.sv`` line 42
+     - false-to-true
+     - ``tb-test:adapt_reset``
+     - killed, 33 s
+   * - M59
+     - ``crb_protect.sv`` line 209
+     - invert-if
+     - ``stats-test:prot_power``
+     - killed, 34 s
+   * - M60
+     - ``crb_align_refine.sv`` line 171
+     - true-to-false
+     - ``tb-test:align_gains``
+     - killed, 26 s
+   * - M61
+     - ``crb_solver_fadd.sv`` line 166
+     - drop-not
+     - ``solver-unit``
+     - killed, 9 s
+   * - M62
+     - ``crb_solver_fmul.sv`` line 92
+     - or-to-and
+     - ``solver-unit``
+     - killed, 11 s
+   * - M63
+     - ``crb_duc_nco.sv`` line 22
+     - drop-not
+     - ``tb-test:datapath_single``
+     - killed, 43 s
+   * - M64
+     - ``crb_tx_chain.sv`` line 195
+     - or-to-and
+     - ``stats-test:prot_ratio``
+     - killed, 28 s
+   * - M65
+     - ``crb_regs_adapt.sv`` line 245
+     - and-to-or
+     - ``tb-test:reg_access``
+     - killed, 24 s
+   * - M66
+     - ``crb_regs_adapt.sv`` line 232
+     - false-to-true
+     - ``tb-test:reg_access``
+     - killed, 69 s
+
+The wall time of a row covers its build from the compiler cache and its test
+run, on a machine shared with other builds.
+
+Equivalence is proved with eqy's sby strategy on smtbmc. The sat strategy
+passed a two-line module whose register took the inverse of its input, so it
+could not tell a fault behind a register from an equivalent one. M18 and M21
+hold under smtbmc.
+
+M53 survives. It sets the converter's valid flag on a reset or a flush of the
+synthesizer instead of clearing it. The synthesizer writes its coefficient
+table only outside its idle state, and the sequencer starts it no sooner than a
+whole iteration after an abort, so the flag cannot reach the table in the
+assembled engine. The proof of the converter alone fails, because its valid
+output differs in the clock after a reset or a flush, and both waivers are in
+use, so ``make mutants`` counts the row as failed.
 
 Coverage
 --------
