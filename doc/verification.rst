@@ -1973,12 +1973,12 @@ and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
      - ``stats-test:prot_ratio``
      - killed, 28 s
    * - M65
-     - ``crb_regs_adapt.sv`` line 245
+     - ``crb_regs_adapt.sv`` line 251
      - and-to-or
      - ``tb-test:reg_access``
      - killed, 24 s
    * - M66
-     - ``crb_regs_adapt.sv`` line 232
+     - ``crb_regs_adapt.sv`` line 238
      - false-to-true
      - ``tb-test:reg_access``
      - killed, 69 s
