@@ -1976,12 +1976,12 @@ and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
      - ``crb_regs_adapt.sv`` line 251
      - and-to-or
      - ``tb-test:reg_access``
-     - killed, 24 s
+     - killed, 21 s
    * - M66
      - ``crb_regs_adapt.sv`` line 238
      - false-to-true
      - ``tb-test:reg_access``
-     - killed, 69 s
+     - killed, 65 s
 
 The wall time of a row covers its build from the compiler cache and its test
 run, on a machine shared with other builds.
