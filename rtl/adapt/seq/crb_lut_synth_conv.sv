@@ -109,6 +109,10 @@ module crb_lut_synth_conv
   a_zero_exponent :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) valid_2_r && zero_2_r |=> mag_3_r == '0)
   else $error("crb_lut_synth_conv: zero coefficient converted to a non-zero magnitude");
+
+  a_empty_after_flush :
+  assert property (@(posedge i_clk) !i_rst_n || i_flush |=> !o_valid)
+  else $error("crb_lut_synth_conv: valid entry in the clock after a reset or flush");
   // verilog_format: on
 `endif
 
