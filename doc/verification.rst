@@ -1830,10 +1830,8 @@ Results
      - ``formal``
    * - deliberate one-line RTL faults of the mutant table caught
      - every row, at most two waived
-     - 66 rows, missed: 61 killed by their tests, 2 proved equivalent with
-       eqy (M18, M21), 2 waived with their reasons (M43, M44), M53 survived;
-       M51 to M66 and both proofs were run on this revision, the other rows
-       come from the previous whole-table run
+     - 66 rows: 62 killed by their tests, 2 proved equivalent with eqy
+       (M18, M21), 2 waived with their reasons (M43, M44)
      - ``mutants``
    * - line and branch coverage of the RTL, and the test plan's cover points
      - 90 % each, every cover point
@@ -1916,7 +1914,7 @@ and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
      - ``crb_lut_synth_conv.sv`` line 91
      - false-to-true
      - ``tb-test:synth_stop_convert``
-     - survived, 45 s
+     - killed, 31 s
    * - M54
      - ``crb_dpd_actuator.sv`` line 172
      - false-to-true
@@ -1991,13 +1989,12 @@ passed a two-line module whose register took the inverse of its input, so it
 could not tell a fault behind a register from an equivalent one. M18 and M21
 hold under smtbmc.
 
-M53 survives. It sets the converter's valid flag on a reset or a flush of the
-synthesizer instead of clearing it. The synthesizer writes its coefficient
-table only outside its idle state, and the sequencer starts it no sooner than a
-whole iteration after an abort, so the flag cannot reach the table in the
-assembled engine. The proof of the converter alone fails, because its valid
-output differs in the clock after a reset or a flush, and both waivers are in
-use, so ``make mutants`` counts the row as failed.
+M53 sets the converter's valid flag on a reset or a flush of the synthesizer
+instead of clearing it. The synthesizer writes its coefficient table only
+outside its idle state, so the flag never reaches the table, and the row first
+survived every test. The converter now asserts that its valid output is low in
+the clock after a reset or a flush (``a_empty_after_flush``), the usual rule
+for a valid signal out of reset, and the row is killed by that assertion.
 
 Coverage
 --------
