@@ -448,11 +448,12 @@ module crb_axi_mem
     end
   end
 
+  // the entries have no reset, so the beat is zero while o_rvalid is low
   assign o_rvalid = fifo_count_r != '0;
   assign o_rid = id_r;
-  assign o_rdata = fifo_r[fifo_rd_r].rdata;
-  assign o_rresp = fifo_r[fifo_rd_r].resp;
-  assign o_rlast = fifo_r[fifo_rd_r].last;
+  assign o_rdata = o_rvalid ? fifo_r[fifo_rd_r].rdata : '0;
+  assign o_rresp = o_rvalid ? fifo_r[fifo_rd_r].resp : AXI_RESP_OKAY;
+  assign o_rlast = o_rvalid && fifo_r[fifo_rd_r].last;
 
 `ifndef SYNTHESIS
   logic [        1:0] open_bursts_r;

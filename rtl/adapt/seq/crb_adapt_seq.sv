@@ -476,23 +476,34 @@ module crb_adapt_seq
 
   // settings taken when a step starts
   always_ff @(posedge i_clk) begin
-    if ((state_r == SEQ_IDLE) && (state_nxt == SEQ_SETTLE)) begin
-      holdoff_r <= i_cfg.holdoff;
-      lead_in_r <= i_cfg.lead_in;
-      timeout_r <= i_cfg.lead_in_timeout;
+    if (!i_rst_n) begin
+      holdoff_r    <= '0;
+      lead_in_r    <= '0;
+      timeout_r    <= '0;
+      fit_cfg_r    <= '0;
+      cap_cfg_r    <= '0;
+      align_cfg_r  <= '0;
+      v_peak_r     <= '0;
+      solver_cfg_r <= '0;
+    end else begin
+      if ((state_r == SEQ_IDLE) && (state_nxt == SEQ_SETTLE)) begin
+        holdoff_r <= i_cfg.holdoff;
+        lead_in_r <= i_cfg.lead_in;
+        timeout_r <= i_cfg.lead_in_timeout;
+      end
+      if (cap_start_nxt) begin
+        fit_cfg_r.basis <= i_basis;
+        fit_cfg_r.tap   <= '0;
+        for (int b = 0; b < NUM_BRANCHES; b++) fit_cfg_r.tap[b] <= i_tap[b];
+        cap_cfg_r.obs_delay <= i_cfg.obs_delay;
+        cap_cfg_r.holdoff <= '0;
+        cap_cfg_r.lead_in <= '0;
+        cap_cfg_r.clip_level <= i_cfg.clip_level;
+      end
+      if (align_start_nxt) align_cfg_r.rho <= i_cfg.rho;
+      if (accum_start_nxt) v_peak_r <= i_align_res.v_peak;
+      if (solver_start_nxt) solver_cfg_r <= i_cfg.solver;
     end
-    if (cap_start_nxt) begin
-      fit_cfg_r.basis <= i_basis;
-      fit_cfg_r.tap   <= '0;
-      for (int b = 0; b < NUM_BRANCHES; b++) fit_cfg_r.tap[b] <= i_tap[b];
-      cap_cfg_r.obs_delay <= i_cfg.obs_delay;
-      cap_cfg_r.holdoff <= '0;
-      cap_cfg_r.lead_in <= '0;
-      cap_cfg_r.clip_level <= i_cfg.clip_level;
-    end
-    if (align_start_nxt) align_cfg_r.rho <= i_cfg.rho;
-    if (accum_start_nxt) v_peak_r <= i_align_res.v_peak;
-    if (solver_start_nxt) solver_cfg_r <= i_cfg.solver;
   end
 
   always_ff @(posedge i_clk) begin
