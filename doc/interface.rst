@@ -1227,7 +1227,8 @@ The first read beat is valid eight clocks after the address handshake, and
 the burst then streams one beat per clock while ``i_rready`` is high. The port
 keeps at most eight beats between request and handshake, so ``i_rready`` may
 drop at any time and no beat is lost. Every unit answers exactly four clocks
-after its request (``MEM_RSP_LATENCY``).
+after its request (``MEM_RSP_LATENCY``). While ``o_rvalid`` is low,
+``o_rdata``, ``o_rresp`` and ``o_rlast`` are zero.
 
 Carrier plan and LUT swap
 -------------------------

@@ -1722,22 +1722,22 @@ Results
      - 19,997
      - 8,698,695
      - 0
-     - 4,480
+     - 0
      - 435 of 435
-     - fails (known issue)
+     - pass
    * - ``crb_adapt_seq``
      - 19,997
      - 12,278,158
-     - 552
-     - 1,390,750
-     - 512 of 614
-     - fails (known issue)
+     - 0
+     - 0
+     - 503 of 614
+     - pass
    * - ``crb_regs_adapt``
      - 19,997
-     - 8,158,776
+     - 8,638,704
      - 0
      - 0
-     - 388 of 408
+     - 412 of 432
      - pass
    * - ``crb_protect``
      - 2,997
@@ -1756,18 +1756,14 @@ Results
 
 The last column counts the bits of the unit's outputs that change at least once after the first reset, as a measure of the stimulus. In the ``crb_protect`` recording ``o_trip`` rises in 6 clocks and ``o_bypass`` in 9.
 
-From a fresh clone ``make gls`` took 12.2 min on the shared 8-core machine, of which 3.3 min went to the elaboration and synthesis of the 12 units it needs and 8.8 min to simulation, with the Verilator objects already in the compiler cache. The netlist runs of ``crb_protect`` and ``crb_out_cond`` took 518 s and 311 s for their 3,000 clocks, and the other five units took 47 s together. An earlier run at a load average of about 25 took 26 min.
+From a fresh build folder ``make gls`` took 15.4 min on the shared 8-core machine at a load average of about 12, of which 4.8 min went to the elaboration and synthesis of the 12 units it needs and 10.6 min to simulation, with the Verilator objects already in the compiler cache. The netlist runs of ``crb_protect`` and ``crb_out_cond`` took 618 s and 417 s for their 3,000 clocks, and the other five units took 69 s together. An earlier run at a load average of about 25 took 26 min. The run ends with ``7 passed, 0 failed``.
 
 A one-cell change in a copy of the ``crb_dac_port`` netlist (an AND3 made an OR3), a deliberate test bug that was never part of the product, gave 2,888 mismatching bits on a recording of 5,000 clocks.
 
-Known failures
-~~~~~~~~~~~~~~
+Outputs after reset
+~~~~~~~~~~~~~~~~~~~
 
-``crb_axi_mem`` drives ``o_rdata``, ``o_rresp`` and ``o_rlast`` straight from its read-data FIFO, whose entries have no reset. While ``o_rvalid`` is low after reset, the netlist shows X on these outputs until each of the eight entries has been written once, up to clock 137 in this run, where the RTL shows the random initial values of the entries (in clock 4 the RTL gives ``o_rdata`` 0x2318a59d and ``o_rresp`` 1, the netlist X on both). AXI4 ignores these signals while ``o_rvalid`` is low, but they reach the block's outputs. Gating the three outputs with ``o_rvalid`` or a reset of the FIFO entries would remove the X.
-
-``crb_adapt_seq`` keeps its iteration copies (the capture, fit, alignment and solver settings and ``v_peak``) in registers without reset. Their outputs ``o_cap_cfg``, ``o_fit_cfg``, ``o_used``, ``o_align_cfg``, ``o_v_peak`` and ``o_solver_cfg`` are X in the netlist until the first capture, alignment and solver starts load them, up to clock 6,549 in this run. The holdoff and lead-in fields of the capture copy are only ever loaded with zero, so synthesis made them constant zero, while the RTL shows random initial values there until the first capture start (552 mismatching bits up to clock 158). After the last of these loads every output of both units matches the RTL to the end of the run. The RTL was not changed.
-
-Both units are listed in the known issues, so ``make gls`` ends with ``5 passed, 0 failed (known issues: crb_axi_mem, crb_adapt_seq)``.
+Two units had outputs that depended on initial values. ``crb_axi_mem`` drove ``o_rdata``, ``o_rresp`` and ``o_rlast`` straight from read-data FIFO entries that have no reset, so the netlist showed X there while ``o_rvalid`` was low until each of the eight entries had been written once. The three outputs are now zero while ``o_rvalid`` is low, as the interface chapter specifies. ``crb_adapt_seq`` kept its iteration copies (the capture, fit, alignment and solver settings and ``v_peak``) in registers without reset, so ``o_cap_cfg``, ``o_fit_cfg``, ``o_used``, ``o_align_cfg``, ``o_v_peak`` and ``o_solver_cfg`` were X until the first capture, alignment and solver starts loaded them. These copies and the holdoff, lead-in and time-out copies are now reset to zero.
 
 Not run
 ~~~~~~~
@@ -1864,7 +1860,7 @@ Results
      - ``duc-tables-check``
    * - netlists of seven units simulated from X against their RTL, every output bit in every clock after the first reset
      - no mismatch and no X output
-     - 5 units pass, ``crb_axi_mem`` and ``crb_adapt_seq`` fail (X on outputs from registers without reset, listed as known issues)
+     - all 7 units pass
      - ``gls``
 
 The crest-factor target was attempted twice. The first sweep of thresholds, grouping window and windowed pulses reached 2.75 % EVM at 7.5 dB. The second tried least-squares pulse designs, threshold schedules and several hardware variants (an excess scale, more peaks per window, more stages, longer pulses, more generators) in the floating-point twin. The best configuration, a least-squares pulse that keeps the CFR-added ACLR at or above 58 dB, gives 2.59 %. Peak cancellation reaches 2.0 % at 7.5 dB only with a pulse whose out-of-channel energy lowers the ACLR to about 44 dB, which is under the 45 dB limit for the radio, so the target is listed as missed.
@@ -2113,4 +2109,4 @@ grows by about 10 minutes. These are estimates from the CPU times, because
 Not run
 -------
 
-Layout (``make pnr``) covers 4 of the 53 units of the design, and the gate-level simulation of the synthesized netlist from X is not built. The shipped-size closed loop runs two carrier data seeds through the polynomial PA model and one through the Wiener-Hammerstein PA model, all on one carrier plan and CFR operating point.
+Layout (``make pnr``) covers 4 of the 53 units of the design, and the gate-level simulation from X covers 7 units and not the assembled design. The shipped-size closed loop runs two carrier data seeds through the polynomial PA model and one through the Wiener-Hammerstein PA model, all on one carrier plan and CFR operating point.
