@@ -12,7 +12,7 @@ TOP_TIMING ?= modules
 NUM_CORES ?= 2
 
 # units even where they have one instance, and the only ones timed besides the top
-UNITS ?= crb_timing crb_duc crb_cfr_stage crb_dpd_actuator crb_out_cond crb_dac_port crb_regs crb_axi_mem \
+UNITS ?= crb_timing crb_duc crb_cfr_stage crb_cfr_cancel crb_dpd_actuator crb_out_cond crb_dac_port crb_regs crb_axi_mem \
   crb_tx_chain crb_adapt_engine crb_capture crb_align crb_corr_accum crb_solver crb_lut_synth crb_adapt_seq \
   crb_regs_adapt crb_stats crb_protect
 
@@ -42,10 +42,17 @@ $(HIER)/sources.md5: FORCE
 	cmp -s $@.tmp $@ || mv $@.tmp $@
 	rm -f $@.tmp
 
+# the list of forced units, so that a change to it cuts the design again
+$(HIER)/units.txt: FORCE
+	mkdir -p $(HIER)
+	echo $(sort $(UNITS)) > $@.tmp
+	cmp -s $@.tmp $@ || mv $@.tmp $@
+	rm -f $@.tmp
+
 FORCE:
 
 # one module per instance, then one per unique module
-$(HIER)/units.mk: $(HIER)/sources.md5 $(SYN_DIR)/config.mk $(SYN_DIR)/hier_elab.tcl $(SYN_DIR)/hier_split.py
+$(HIER)/units.mk: $(HIER)/sources.md5 $(HIER)/units.txt $(SYN_DIR)/config.mk $(SYN_DIR)/hier_elab.tcl $(SYN_DIR)/hier_split.py
 	mkdir -p $(HIER)
 	cd $(HIER) && ulimit -v $(SYNTH_MEMORY_KB) && HIER_TOP=$(TOP) HIER_TOP_PARAMS="$(TOP_PARAMS)" HIER_RTLIL=$(HIER)/design.rtlil \
 	  $(TIME) elab_time.txt $(FLOW) run-yosys RUN_YOSYS_ARGS="-q -l $(HIER)/elab.log -c $(SYN_DIR)/hier_elab.tcl" > /dev/null

@@ -237,15 +237,18 @@ def main():
             result |= below(child)
         return result
 
-    # A unit's name fixes its content, and rewriting it would only renumber generated names. The top
-    # keeps its plain name, so its text is compared and rewritten when it changed.
+    # A unit's name fixes the text of its module but not where the units below it are cut, so a unit is
+    # rewritten when its list of modules and black boxes changed, and otherwise kept, because rewriting it
+    # would only renumber generated names. The top keeps its plain name, so its text is compared in full.
+    def outline(text):
+        return [line for line in text.splitlines() if line.startswith(("module ", "attribute \\blackbox"))]
+
     def write_once(path, text, named_by_content=True):
         if os.path.exists(path):
-            if named_by_content:
-                return
             with open(path) as handle:
-                if handle.read() == text:
-                    return
+                old = handle.read()
+            if old == text or (named_by_content and outline(old) == outline(text)):
+                return
         with open(path + ".tmp", "w") as handle:
             handle.write(text)
         os.replace(path + ".tmp", path)

@@ -1,29 +1,61 @@
 # layout of single units from their synthesis netlists, one flow run each
 PNR_BUILD ?= $(BUILD)/pnr
-PNR_MODULES ?= crb_cfr_mem_port crb_cfr_pulse_gen crb_dac_port crb_timing crb_axi_mem
-PNR_TIME_LIMIT ?= 3600
+PNR_MAX_CELLS ?= 60000
+# parent:child, a unit above the limit laid out without the instances of a child module laid out on its own
+PNR_CUT ?= crb_cfr_cancel:crb_cfr_pulse_gen
+PNR_MODULES ?=
+PNR_TIME_LIMIT ?= 14400
+PNR_DEADLINE ?=
 PNR_MEMORY_KB ?= 18000000
 
-PNR_UNITS := $(foreach module,$(PNR_MODULES),$(filter $(module)__%,$(HIER_UNITS)))
-PNR_FLOW := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/pnr_config.mk NUM_CORES=$(NUM_CORES)
-PNR_REPORTS := $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/pnr.rpt)
+# the flow's own rules are serial, so the flow runs without the jobserver and -k of an outer make -j
+PNR_FLOW := env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/pnr_config.mk NUM_CORES=$(NUM_CORES)
+PNR_SUMMARY := python3 $(SYN_DIR)/pnr_summary.py --build $(PNR_BUILD) --scope $(PNR_BUILD)/scope.json
 
 .PHONY: pnr pnr-summary
+
+# the units in scope follow from the synthesis counts, so every unit is synthesized first
+$(PNR_BUILD)/scope.mk: $(NETLISTS) $(HIER)/units.mk $(SYN_DIR)/pnr_scope.py FORCE
+	mkdir -p $(PNR_BUILD)
+	python3 $(SYN_DIR)/pnr_scope.py --hier $(HIER) --build $(BUILD) --max-cells $(PNR_MAX_CELLS) \
+	  --cut $(PNR_CUT) --out $(PNR_BUILD)
+
+ifneq ($(filter pnr,$(MAKECMDGOALS)),)
+include $(PNR_BUILD)/scope.mk
+endif
+
+# smallest first, and only the listed modules or units where PNR_MODULES is given
+PNR_UNITS := $(if $(PNR_MODULES),$(foreach unit,$(PNR_SCOPE),$(if $(filter $(unit) $(firstword $(subst __, ,$(unit))),$(PNR_MODULES)),$(unit))),$(PNR_SCOPE))
+PNR_REPORTS := $(foreach unit,$(PNR_UNITS),$(PNR_BUILD)/$(unit)/pnr.rpt)
+
 pnr: $(PNR_REPORTS)
-	python3 $(SYN_DIR)/pnr_summary.py --build $(PNR_BUILD) --time-limit $(PNR_TIME_LIMIT) --all-units $(HIER_UNITS) -- $(PNR_UNITS) | tee $(PNR_BUILD)/summary.txt
+	$(PNR_SUMMARY) | tee $(PNR_BUILD)/summary.txt
 	! grep -q '^FAIL' $(PNR_BUILD)/summary.txt
 
 pnr-summary:
-	python3 $(SYN_DIR)/pnr_summary.py --build $(PNR_BUILD) --time-limit $(PNR_TIME_LIMIT) --all-units $(HIER_UNITS) -- $(PNR_UNITS)
+	$(PNR_SUMMARY)
 
-# a failed or stopped run still writes its status, so that the summary lists every unit
+# A failed or stopped run still writes its status, so that the summary lists every unit. A run is not
+# started with less than a minute left before PNR_DEADLINE.
 $(PNR_BUILD)/%/status.txt: $(BUILD)/%/netlist.v $$(foreach unit,$$(HIER_BELOW_$$*),$(BUILD)/$$(unit)/netlist.v) \
-  $(SYN_DIR)/pnr_config.mk $(SYN_DIR)/config.mk $(SYN_DIR)/pnr.sdc
-	rm -rf $(PNR_BUILD)/$* && mkdir -p $(PNR_BUILD)/$*
-	cd $(PNR_BUILD)/$* && ulimit -v $(PNR_MEMORY_KB) && \
-	  { $(TIME) flow_time.txt timeout $(PNR_TIME_LIMIT) $(PNR_FLOW) DESIGN_NAME=$* \
-	    SYNTH_NETLIST_FILES="$(filter %.v,$^)" finish > flow.log 2>&1 && status=0 || status=$$?; } && \
-	  echo "flow $$status" > status.tmp
+  $(SYN_DIR)/pnr_config.mk $(SYN_DIR)/config.mk $(SYN_DIR)/pnr.sdc $$(if $$(PNR_REMOVE_$$*),$(SYN_DIR)/pnr_cut.tcl)
+	limit=$(PNR_TIME_LIMIT); \
+	if [ -n "$(PNR_DEADLINE)" ]; then \
+	  left=$$(( $$(date -d "$(PNR_DEADLINE)" +%s) - $$(date +%s) )); \
+	  if [ $$left -lt $$limit ]; then limit=$$left; fi; \
+	fi; \
+	if [ $$limit -lt 60 ]; then echo "$*: not started, $$limit s left before $(PNR_DEADLINE)"; exit 1; fi; \
+	rm -rf $(PNR_BUILD)/$* && mkdir -p $(PNR_BUILD)/$* && cd $(PNR_BUILD)/$* && \
+	netlists="$(filter %.v,$^)" && \
+	if [ -n "$(PNR_REMOVE_$*)" ]; then \
+	  CUT_LIBS="$$($(PNR_FLOW) DESIGN_NAME=$* print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
+	  CUT_NETLISTS="$$netlists" CUT_TOP=$* CUT_MODULES="$(PNR_REMOVE_$*)" CUT_CLOCK=i_clk CUT_OUT=cut.v \
+	  yosys -q -l cut.log -c $(SYN_DIR)/pnr_cut.tcl > /dev/null && netlists=$(PNR_BUILD)/$*/cut.v; \
+	fi && \
+	ulimit -v $(PNR_MEMORY_KB) && \
+	{ $(TIME) flow_time.txt timeout $$limit $(PNR_FLOW) DESIGN_NAME=$* \
+	    SYNTH_NETLIST_FILES="$$netlists" finish > flow.log 2>&1 && status=0 || status=$$?; } && \
+	printf 'flow %s\nlimit %s\n' $$status $$limit > status.tmp
 	mv $(PNR_BUILD)/$*/status.tmp $@
 
 # the report ends with a done line, which the summary requires

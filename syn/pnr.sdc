@@ -10,10 +10,14 @@ set clock_pins {}
 foreach pin [all_registers -clock_pins] {
   lappend clock_pins [get_full_name $pin]
 }
-set reference [get_pins [lindex [lsort $clock_pins] 0]]
+# a unit without registers counts from the ideal clock edge
+set reference {}
+if {[llength $clock_pins] > 0} {
+  set reference [list -reference_pin [get_pins [lindex [lsort $clock_pins] 0]]]
+}
 
 set data_inputs [all_inputs -no_clocks]
-set_input_delay -max $io_max -clock core_clock -reference_pin $reference $data_inputs
-set_input_delay -min $io_min -clock core_clock -reference_pin $reference $data_inputs
-set_output_delay -max $io_max -clock core_clock -reference_pin $reference [all_outputs]
-set_output_delay -min $io_min -clock core_clock -reference_pin $reference [all_outputs]
+set_input_delay -max $io_max -clock core_clock {*}$reference $data_inputs
+set_input_delay -min $io_min -clock core_clock {*}$reference $data_inputs
+set_output_delay -max $io_max -clock core_clock {*}$reference [all_outputs]
+set_output_delay -min $io_min -clock core_clock {*}$reference [all_outputs]

@@ -63,6 +63,27 @@ foreach corner {WC BC} {
     puts $out [format "%s_%s %.1f" $name $corner [sta::worst_slack -$check -corner $corner]]
   }
 }
+
+# register to macro pin hold, the worst path per corner
+set macro_pins {}
+foreach cell [get_cells -hierarchical *] {
+  if {[[[sta::sta_to_db_inst $cell] getMaster] isBlock]} {
+    foreach pin [get_pins -of_objects $cell -filter "direction == input"] {
+      lappend macro_pins $pin
+    }
+  }
+}
+if {[llength $macro_pins] > 0} {
+  foreach corner {WC BC} {
+    foreach {key from} [list macro_hold {} register_macro_hold [list -from [all_registers]]] {
+      foreach end [find_timing_paths -path_delay min {*}$from -to $macro_pins -corner $corner \
+        -group_path_count 1 -endpoint_path_count 1] {
+        puts $out [format "%s_%s %.1f %s %s" $key $corner [get_property $end slack] \
+          [get_full_name [get_property $end endpoint]] [get_full_name [get_property $end startpoint]]]
+      }
+    }
+  }
+}
 puts $out "done"
 close $out
 

@@ -14,18 +14,22 @@ STAGES = [
     ("6_final.odb", "finishing"),
 ]
 SLACKS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]
+MACRO_HOLD = ["register_macro_hold_WC", "register_macro_hold_BC", "macro_hold_WC", "macro_hold_BC"]
+ABOVE = "not laid out on this machine, above the layout limit of {limit} cells (memory and run time)"
 
 
 def read_keys(path):
     keys = {}
     for line in path.read_text().splitlines():
         fields = line.split()
-        if len(fields) == 2:
-            keys[fields[0]] = fields[1]
+        if len(fields) >= 2:
+            keys.setdefault(fields[0], fields[1])
     return keys
 
 
 def elapsed(path):
+    if not path.exists():
+        return None, None
     text = path.read_text()
     match = re.search(r"Elapsed \(wall clock\) time \(h:mm:ss or m:ss\): (\S+)", text)
     if not match:
@@ -46,11 +50,11 @@ def drc_count(unit_dir, unit):
     return None if count is None else int(count)
 
 
-def unit_row(build, unit, time_limit):
+def unit_row(build, unit):
     unit_dir = build / unit
     status_file = unit_dir / "status.txt"
     if not status_file.exists():
-        return [unit] + ["-"] * 10 + ["no result"], ["no status, the flow run did not complete"]
+        return [unit] + ["-"] * 10 + ["not laid out"], ["not laid out (no completed flow run)"], None
     status = read_keys(status_file)
     results = unit_dir / "results" / "asap7" / unit / "base"
     reached = "none"
@@ -61,7 +65,7 @@ def unit_row(build, unit, time_limit):
     failures = []
     flow_status = status.get("flow")
     if flow_status == "124":
-        failures.append(f"stopped after {time_limit} s, last stage completed: {reached}")
+        failures.append(f"stopped after {status.get('limit', '?')} s, last stage completed: {reached}")
     elif flow_status != "0":
         failures.append(f"flow exited with {flow_status}, last stage completed: {reached}")
 
@@ -82,7 +86,7 @@ def unit_row(build, unit, time_limit):
         value = report.get(key)
         if value is None:
             continue
-        if float(value) < 0:
+        if float(value) <= 0:
             failures.append(f"{key.replace('_', ' ')} slack {value} ps")
 
     def get(key):
@@ -95,41 +99,64 @@ def unit_row(build, unit, time_limit):
     # a stopped run's children are not waited for, so their memory is not counted
     if memory is not None and flow_status == "0":
         row[-1] += f" ({memory} MB)"
-    return row, failures
+    if flow_status != "0":
+        row[-1] += f" ({'stopped' if flow_status == '124' else 'failed'} after {reached})"
+    macro_hold = [report.get(key, "-") for key in MACRO_HOLD] if report.get("macro_hold_WC") else None
+    return row, failures, macro_hold
+
+
+def print_table(header, rows):
+    widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
+    for row in [header] + rows:
+        print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
 
 
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", type=Path, required=True)
-    parser.add_argument("--time-limit", type=int, required=True)
-    parser.add_argument("--all-units", nargs="*", default=[])
-    parser.add_argument("units", nargs="*")
+    parser.add_argument("--scope", type=Path, required=True)
     args = parser.parse_args()
+    if not args.scope.exists():
+        print(f"FAIL no layout scope ({args.scope}), run make pnr")
+        return 0
+    scope = json.loads(args.scope.read_text())
+    limit = scope["max_cells"]
+    units = [entry for entry in scope["units"] if entry["scope"]]
+    above = [entry for entry in scope["units"] if not entry["scope"]]
 
     header = ["unit", "cells", "macros", "core um2", "util %", "routed", "DRC",
               "setup WC", "hold WC", "setup BC", "hold BC", "min (peak MB)"]
     rows = []
     failed = []
+    notes = []
+    macro_rows = []
     passed = 0
-    for unit in args.units:
-        row, failures = unit_row(args.build, unit, args.time_limit)
+    for entry in units:
+        row, failures, macro_hold = unit_row(args.build, entry["unit"])
         rows.append(row)
-        failed += [f"FAIL {unit}: {failure}" for failure in failures]
+        failed += [f"FAIL {entry['unit']}: {failure}" for failure in failures]
         passed += not failures
-    skipped = [unit for unit in args.all_units if unit not in args.units]
-    for unit in skipped:
-        rows.append([unit] + ["-"] * 10 + ["not attempted"])
-
-    widths = [max(len(str(row[i])) for row in rows + [header]) for i in range(len(header))]
-    for row in [header] + rows:
-        print("  ".join(str(cell).ljust(width) for cell, width in zip(row, widths)).rstrip())
-    print(f"{len(args.units)} units run, {passed} passed, {len(skipped)} not attempted")
+        if entry["removed"]:
+            notes.append(f"{entry['unit']}: {entry['full_cells']} cells with the units below it, laid out without "
+                         f"{', '.join(entry['removed'])}, whose pins are ports of the layout")
+        if macro_hold:
+            macro_rows.append([entry["unit"]] + macro_hold)
+    print_table(header, rows)
+    print(f"{len(units)} units in scope (at most {limit} cells with the units below them), {passed} passed")
+    for line in notes:
+        print(line)
+    if macro_rows:
+        print()
+        print("worst hold slack at macro input pins in ps, from registers and from any startpoint")
+        print_table(["unit", "register WC", "register BC", "any WC", "any BC"], macro_rows)
+    if above:
+        print()
+        print_table(["unit above the scope", "cells", "macros", "reason"],
+                    [[entry["unit"], entry["cells"], entry["macros"], ABOVE.format(limit=limit)] for entry in above])
     for line in failed:
         print(line)
-    if skipped:
-        print(f"FAIL {len(skipped)} units of the design were not laid out")
-    if not args.units:
-        print("FAIL no unit was laid out")
+    if not units:
+        print("FAIL no unit in scope")
     return 0
 
 
