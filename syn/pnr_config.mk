@@ -9,6 +9,7 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.5
 
-# repair hold past zero so that routing detours cannot bring it back below
-export HOLD_SLACK_MARGIN = 10
+# repair hold past zero, because the repair sees estimated parasitics and routing took up to 11 ps off
+# the hold slack of input to macro pin paths at BC
+export HOLD_SLACK_MARGIN = 25
 export SETUP_SLACK_MARGIN = 0
