@@ -1374,55 +1374,58 @@ What the proofs leave out
 Synthesis and pre-placement timing
 ----------------------------------
 
-The shipped design (four chains, four carriers, three CFR stages, eight pulse generators, twelve DPD branches, the adaptation engine with 64 lanes and 24 basis functions, statistics and protection) is synthesized to ASAP7 by ``make synth``. The top is elaborated once, identical instances are merged, and each of the 53 unique modules is synthesized exactly once with the modules below it as black boxes. The method is described in the synthesis folder's README.
+The shipped design (four chains, four carriers, three CFR stages, eight pulse generators, twelve DPD branches, the adaptation engine with 64 lanes and 24 basis functions, statistics and protection) is synthesized to ASAP7 by ``make synth``. The top is elaborated once, identical instances are merged, and each of the 54 unique modules is synthesized exactly once with the modules below it as black boxes. The method is described in the synthesis folder's README.
 
 Every unit below the top is timed with the netlists of all units below it linked in. The top is timed module by module: a flat timing of the assembled netlist did not fit the shared 24 GB machine (OpenROAD had reached 11.8 GB during ``repair_design`` and OpenSTA alone 10.5 GB before reading the constraints, and both runs were stopped). Instead, each child of the top is timed on its own and the top is timed against port models of its children. This is sound because the cross-unit paths at the top start at registered unit outputs (at most 494.8 ps including the glue at WC, against the 814 ps input budget) and the block inputs reach the units without logic. The exceptions are listed below.
 
 Results
 ~~~~~~~
 
-Slack in ps at the slow (WC) and fast (BC) corners, 2.713 ns clock, after ``repair_design`` and before placement, measured by ``make synth``. Cells are the standard cells of the unit itself, without the units it instantiates. The table gives the full run before the last engine changes. ``make synth`` was run again on the final RTL, and only the changed units were synthesized again. That run gives 6,856,664 standard cells and 337 macros over 51 units, a worst setup slack of 409.6 ps at WC (``crb_out_cond``), the same hold failure at BC (below), and for the changed units: the adaptation engine with every unit below it +1015.6 ps setup at WC, +1066.9 ps at BC, +2.6 ps and +1.1 ps hold, ``crb_align`` 93,655 cells with +1050.5, +1718.8, +2.6 and +12.1 ps, and ``crb_capture`` 18,568 cells with +1259.7, +1698.1, +2.6 and +7.5 ps. In that run ``crb_align`` first failed the flow's check on inferred memories, because its 16,384-bit interpolator table was read as one read-only memory. The table is now one small table per tap.
+Slack in ps at the slow (WC) and fast (BC) corners, 2.713 ns clock, after ``repair_design`` and before placement, measured by ``make synth``. Cells are the standard cells of the unit itself, without the units it instantiates. The full run was made on revision ``f7adb87`` with its 51 units. ``crb_cfr_cancel`` was then made a unit, so that the delay line of a CFR stage can be laid out, and ``make synth`` was run again. That run synthesized only the three cancellation units and the three stages, timed them and the chain again, and took the other figures over from the full run. The table gives the summary of the second run.
 
-==========================  =========  ========  ========  =======  ========  =======
-unit                        instances  cells     WC setup  WC hold  BC setup  BC hold
-==========================  =========  ========  ========  =======  ========  =======
-crb_dfe_top (glue)          1          408       1833.3    4.0      1868.4    10.8
-crb_tx_chain                4          176       409.6     2.6      1063.0    -2.3
-crb_duc                     4          3,255     1039.5    21.7     1063.0    21.2
-crb_cfr_stage (3 variants)  4 each     8,580     1158.6    2.6      1575.8    -2.3
-crb_dpd_actuator            4          5,053     1043.7    2.6      1679.3    12.1
-crb_out_cond                4          20,780    409.6     21.2     1185.8    21.1
-crb_dac_port                4          304       1738.6    2.6      1821.2    12.1
-crb_regs                    1          1,404     1235.9    2.6      1580.4    12.1
-crb_axi_mem                 1          3,222     1498.8    23.3     1708.7    22.2
-crb_timing                  1          31        1794.4    23.4     1851.2    21.8
-crb_adapt_engine            1          4,613     874.1     2.6      1067.3    1.1
-crb_capture                 1          18,179    1144.1    2.6      1697.0    7.5
-crb_align                   1          67,657    1049.8    2.6      1678.5    12.1
-crb_corr_accum              1          77,011    1140.3    2.6      1659.5    1.1
-crb_solver                  1          64,331    1409.5    2.6      1702.2    12.1
-crb_lut_synth               1          42,128    797.2     21.2     1382.0    21.1
-crb_adapt_seq               1          3,260     715.5     33.0     919.6     26.1
-crb_regs_adapt              1          6,000     874.1     31.0     1407.0    25.3
-crb_stats                   1          20,979    412.2     22.3     1194.9    21.6
-crb_protect                 1          2,259     1072.4    2.6      1502.5    12.1
-==========================  =========  ========  ========  =======  ========  =======
+==============================  =========  ========  ========  =======  ========  =======
+unit                            instances  cells     WC setup  WC hold  BC setup  BC hold
+==============================  =========  ========  ========  =======  ========  =======
+crb_dfe_top (glue)              1          408       1833.3    4.0      1868.4    10.8
+crb_tx_chain                    4          181       409.6     2.6      1063.0    -2.3
+crb_duc                         4          3,255     1039.5    21.7     1063.0    21.2
+crb_cfr_stage (3 variants)      4 each     991       1158.6    2.6      1575.8    -2.3
+crb_cfr_cancel (3 variants)     4 each     7,561     1107.9    -30.0    1519.4    -30.0
+crb_dpd_actuator                4          5,053     1043.7    2.6      1679.3    12.1
+crb_out_cond                    4          20,780    409.6     21.2     1185.8    21.1
+crb_dac_port                    4          304       1738.6    2.6      1821.2    12.1
+crb_regs                        1          1,404     1235.9    2.6      1580.4    12.1
+crb_axi_mem                     1          3,222     1498.8    23.3     1708.7    22.2
+crb_timing                      1          31        1794.4    23.4     1851.2    21.8
+crb_adapt_engine                1          4,613     1009.9    2.6      1066.9    1.1
+crb_capture                     1          18,568    1259.7    2.6      1698.1    7.5
+crb_align                       1          93,513    1009.9    2.6      1724.9    12.1
+crb_corr_accum                  1          77,011    1140.3    2.6      1659.5    1.1
+crb_solver                      1          64,331    1409.5    2.6      1702.2    12.1
+crb_lut_synth                   1          42,128    797.2     21.2     1382.0    21.1
+crb_adapt_seq                   1          3,231     708.1     31.6     915.3     25.3
+crb_regs_adapt                  1          6,237     1015.6    31.0     1466.0    25.3
+crb_stats                       1          20,979    412.2     22.3     1194.9    21.6
+crb_protect                     1          2,259     1072.4    2.6      1502.5    12.1
+==============================  =========  ========  ========  =======  ========  =======
 
-A unit's slack covers every unit below it. The largest modules without a row of their own are ``crb_duc_carrier`` (16 instances, 112,382 cells), ``crb_cfr_peak_detect`` (12, 35,178), ``crb_cfr_pulse_gen`` (96, 16,024), ``crb_dpd_branch`` (48, 16,303) and ``crb_accum_lane`` (64, 8,820). The whole design had 6,833,057 standard cells and 337 memory macros in that run.
+A unit's slack covers every unit below it. The largest modules without a row of their own are ``crb_duc_carrier`` (16 instances, 112,382 cells), ``crb_cfr_peak_detect`` (12, 35,178), ``crb_cfr_pulse_gen`` (96, 16,024), ``crb_dpd_branch`` (48, 16,303) and ``crb_accum_lane`` (64, 8,820). The whole design has 6,856,186 standard cells and 337 memory macros over 54 units (6,856,522 over 51 units in the full run, where each stage and its cancellation logic were mapped together).
 
-Synthesis of the 53 units took 96 minutes of run time in total (about 50 minutes with two runs at a time), the longest being ``crb_duc_carrier`` at 21.6 minutes, and no run used more than 0.6 GB. Elaboration and the split take 17 s and 8 s. Timing of a chain takes 9 minutes and 6.9 GB, and of the adaptation engine 12 minutes and 7.3 GB.
+Synthesis of the 51 units of the full run took 99.8 minutes of run time in total, the longest being ``crb_duc_carrier`` at 17.5 minutes, and no run used more than 0.6 GB. The 22 timing runs took 45.5 minutes, the longest being the adaptation engine at 14.2 minutes and 7.1 GB, and a chain took 5.8 minutes and 6.6 GB. Elaboration and the split take 16 s and 7 s. With two runs at a time the full run took 74 minutes of wall-clock time on the shared machine, which was loaded by other builds and, for the last hour, by two layout runs. The second run took 13 minutes.
 
 Known failures
 ~~~~~~~~~~~~~~
 
-Hold fails at BC on 3,765 endpoints per chain (15,060 in the design), worst -2.3 ps. Every one is a register that drives a pin of a memory macro in a CFR stage directly (pulse generator memories, the stage delay line and the pulse software copy). The register's clock-to-output delay at BC (47.7 ps) is below the 50 ps hold time of the macro views. Hold repair after clock-tree synthesis is expected to fix these. ``make synth`` does not run it, so the target fails.
+Hold fails at BC on 3,765 endpoints per chain (15,060 in the design), worst -2.3 ps. Every one is a register that drives a pin of a memory macro in a CFR stage directly: the pulse generator memories (-2.3 ps on the write enable), the stage delay line (-1.9 ps on the write data from the stage's input register, -1.3 ps on the write address) and the pulse software copy (-1.8 ps). The register's clock-to-output delay at BC (47.7 ps) is below the 50 ps hold time of the macro views. ``make synth`` does not repair hold, so the target fails. In layout (``make pnr``, results in the synthesis folder's README) these paths close after clock-tree synthesis, hold repair and routing in every unit that contains them and was routed: +20.6 ps at BC into the pulse software copy (``crb_cfr_mem_port``), +20.2 ps from the write address register and +14.1 ps from the unit input into the delay line (``crb_cfr_cancel``, laid out without its pulse generators). The pulse generator memories were not routed, so their paths are not closed by a routed layout.
+
+The cancellation unit's own timing fails hold by 30.0 ps at both corners on the 64 write data pins of the delay line. These pins are driven straight from the unit's input, so the check is the 20 ps minimum input budget against the 50 ps macro hold time. Inside the stage the same paths start at the stage's input register and miss by 1.9 ps, as listed above.
 
 The adaptation engine (``o_obs_chain_sel``) and each chain (``o_car_tready``) have outputs that are reached from an input without a register. These outputs go only to block ports and meet the output budget. Because they are the worst outputs of their units, the summary cannot separate the arrival of the registered outputs of those two units and reports the unit-to-unit budget for them as not established. Separate port-model runs outside ``make synth`` put those registered outputs at 333 ps (engine) and 314 ps (chain) at WC, which leaves the unit-to-unit paths at 428 ps and 409 ps against the 814 ps budget.
 
 Not run
 ~~~~~~~
 
-Placement and routing of every unit above the four that ``make pnr`` lays out, hold repair in the CFR stages, and a flat timing of the whole design.
+Placement and routing of every unit above the 60,000-cell scope of ``make pnr``, of 27 of the 39 units in scope (two failed, three were stopped and 22 were not started), hold repair in the assembled CFR stages, and a flat timing of the whole design.
 
 Memory macros
 -------------
@@ -2109,4 +2112,4 @@ grows by about 10 minutes. These are estimates from the CPU times, because
 Not run
 -------
 
-Layout (``make pnr``) covers 4 of the 53 units of the design, and the gate-level simulation from X covers 7 units and not the assembled design. The shipped-size closed loop runs two carrier data seeds through the polynomial PA model and one through the Wiener-Hammerstein PA model, all on one carrier plan and CFR operating point.
+Layout (``make pnr``) routed 12 of the 39 units in its scope, and the gate-level simulation from X covers 7 units and not the assembled design. The shipped-size closed loop runs two carrier data seeds through the polynomial PA model and one through the Wiener-Hammerstein PA model, all on one carrier plan and CFR operating point.

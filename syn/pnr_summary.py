@@ -65,7 +65,8 @@ def unit_row(build, unit):
     failures = []
     flow_status = status.get("flow")
     if flow_status == "124":
-        failures.append(f"stopped after {status.get('limit', '?')} s, last stage completed: {reached}")
+        ran = "?" if seconds is None else f"{seconds / 60:.1f}"
+        failures.append(f"stopped after {ran} min (limit {status.get('limit', '?')} s), last stage completed: {reached}")
     elif flow_status != "0":
         failures.append(f"flow exited with {flow_status}, last stage completed: {reached}")
 

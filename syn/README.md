@@ -12,7 +12,7 @@ A unit is synthesized from its own RTLIL, in which the units below it are empty 
 
 The flow's own `SYNTH_BLACKBOXES` is not used. It passes `--blackboxed-module` to read_slang, which keeps each instance's parameters on the cell but declares the black box with the default parameter values. `hierarchy` then truncates every port whose width depends on a parameter (warning `Resizing cell port`).
 
-Because units are named by content, units of several tops can share one build folder. The elaborated text is deterministic for a given set of sources, but a change to the file list can renumber ports and reorder cells, so units whose logic did not change may still get new names and be synthesized again. The sources are tracked by content (`hier/<top>/sources.md5`), not by modification time.
+Because units are named by content, units of several tops can share one build folder. The elaborated text is deterministic for a given set of sources, but a change to the file list can renumber ports and reorder cells, so units whose logic did not change may still get new names and be synthesized again. The sources are tracked by content (`hier/<top>/sources.md5`), not by modification time, and so is the `UNITS` list (`hier/<top>/units.txt`). A unit's name does not change when a module below it becomes a unit, so its synthesis input is written again whenever its list of absorbed modules and black boxes changes, and only then. Without that, the parent's old netlist would still contain the new unit's logic and the module would be mapped twice.
 
 ## Timing
 
@@ -59,6 +59,16 @@ Run it with `make -j2 synth` to keep two flow runs at a time.
 
 `make pnr` lays out single units of the shipped design with the stock OpenROAD flow, one flow run per unit. The design has 6.8 million standard cells and 337 macros, far beyond what one flat run can place and route on this machine, so it is laid out unit by unit. A unit's input is its own synthesis netlist (`<unit>/netlist.v` from the rules above) together with the netlists of every unit below it, so the flow starts after synthesis (`SYNTH_NETLIST_FILES`) and links the complete hierarchy of the unit. Each run goes through floorplan, automatic macro placement, tap cells and power grid, global and detailed placement, clock tree synthesis with timing repair, global route with timing repair, detailed route, fill and the final report, in which OpenRCX extracts the parasitics.
 
+### Scope
+
+The units laid out are chosen by size. `pnr_scope.py` reads the synthesis statistics of every unit and counts its standard cells with those of every unit below it, each child unit as often as it is instantiated. Every unit with at most `PNR_MAX_CELLS` (60,000) cells is in scope, the smallest first. Larger units are not laid out on this machine, because about 30,000 cells route in an hour here and 60,000 cells already take about 18 GB of the 24 GB that the layout runs share with other builds. They are listed by the summary with their cell counts and do not fail the target.
+
+One unit above the limit is laid out in part. `crb_cfr_cancel` holds the delay line of a CFR stage (a `fakeregfile_128x64` behind `crb_ram_1r1w`) and the eight pulse generators of the stage, which make it more than twice the limit. The delay line is the only memory macro whose flip-flop to macro paths no other unit contains, so `PNR_CUT` names the cancellation unit with the pulse generators as the module to leave out. `pnr_cut.tcl` removes those instances from the unit's netlist with Yosys (`expose -evert`), and each of their pins becomes a port of the unit with the port budgets below. Their clock pins get no port. The pulse generators are laid out as units of their own.
+
+`pnr_scope.py` also stops when a unit's netlist and the split disagree on the units below it, which is how a parent netlist left over from an earlier split shows.
+
+### Settings
+
 Every unit is run from the same `pnr_config.mk` and `pnr.sdc`. The config includes `config.mk`, so the platform, corners, macro views and halo are those of synthesis, and adds the layout settings below.
 
 | variable | value | reason |
@@ -66,47 +76,102 @@ Every unit is run from the same `pnr_config.mk` and `pnr.sdc`. The config includ
 | `CORE_UTILIZATION` | 15 % | the tallest macro (`fakeram7_256x32`, 8.36 x 42 um) and its halo must fit the core of the smallest unit that holds one |
 | `CORE_ASPECT_RATIO`, `CORE_MARGIN` | 1, 2 um | |
 | `PLACE_DENSITY` | 0.5 | |
-| `HOLD_SLACK_MARGIN` | 10 ps | hold is repaired to 10 ps so that routing detours do not bring it back below zero |
+| `HOLD_SLACK_MARGIN` | 25 ps | hold is repaired against estimated parasitics, and after detailed routing the BC hold slack of input to macro pin paths fell by up to 11 ps (10 ps before) |
 | `SETUP_SLACK_MARGIN` | 0 | |
 
-`pnr.sdc` sets the clock and port budgets of `crb_dfe.sdc` (2.713 ns on `i_clk`, 30 % of the period as maximum and 20 ps as minimum input and output delay on every port, the reset included). The flow copies the SDC into its own folders, so the values are repeated there rather than sourced. The port delays count from the clock at the unit's first register in name order (`-reference_pin`). Outside the unit the same clock tree drives the registers that launch and capture these paths, and a delay counted from the ideal clock edge would ask for the full insertion delay of the unit's own tree as hold buffering on every input and would leave the same amount out of every input setup check. Before clock tree synthesis the reference arrives at time zero, as in `crb_dfe.sdc`.
+`pnr.sdc` sets the clock and port budgets of `crb_dfe.sdc` (2.713 ns on `i_clk`, 30 % of the period as maximum and 20 ps as minimum input and output delay on every port, the reset included). The flow copies the SDC into its own folders, so the values are repeated there rather than sourced. The port delays count from the clock at the unit's first register in name order (`-reference_pin`). Outside the unit the same clock tree drives the registers that launch and capture these paths, and a delay counted from the ideal clock edge would ask for the full insertion delay of the unit's own tree as hold buffering on every input and would leave the same amount out of every input setup check. Before clock tree synthesis the reference arrives at time zero, as in `crb_dfe.sdc`. A unit without registers counts its port delays from the ideal clock edge.
 
-After finishing, `pnr_report.tcl` loads the final database, reads the extracted parasitics for both corners, propagates the clock and writes `pnr.rpt`: standard cells and macros (fill and tap cells excluded), core area and utilization, signal nets with two or more pins and no wire, and the worst setup and hold slack at WC and BC. The router's violation count after its last iteration comes from its metrics (`5_2_route.json`). `pnr_summary.py` prints one row per unit and fails the target on a flow run that failed or was stopped, a missing or incomplete report, a router violation, an unrouted net, a negative slack, or a unit of the design that was not laid out.
+### Report and summary
+
+After finishing, `pnr_report.tcl` loads the final database, reads the extracted parasitics for both corners, propagates the clock and writes `pnr.rpt`: standard cells and macros (fill and tap cells excluded), core area and utilization, signal nets with two or more pins and no wire, the worst setup and hold slack at WC and BC, and for units with macros the worst hold path into a macro input pin at each corner, once from any startpoint and once from registers only. The router's violation count after its last iteration comes from its metrics (`5_2_route.json`).
+
+`pnr_summary.py` prints one row per unit in scope, the macro hold paths and the units above the scope. It fails the target on a unit in scope that was not laid out, a flow run that failed or was stopped, a missing or incomplete report, a router violation, an unrouted net, or a setup or hold slack that is not positive.
+
+### Running it
 
 | target or variable | meaning |
 | --- | --- |
-| `make -C syn pnr` | synthesis of the listed units and those below them where needed, one layout run per unit, and the summary |
+| `make -C syn pnr` | synthesis of every unit where needed, the scope, one layout run per unit in scope, and the summary |
 | `make -C syn pnr-summary` | the summary of the runs in `PNR_BUILD` without running anything |
-| `PNR_MODULES` | modules laid out, every unique module of each (default `crb_cfr_mem_port crb_cfr_pulse_gen crb_dac_port crb_timing crb_axi_mem`) |
+| `PNR_MAX_CELLS` | largest unit laid out, in standard cells with the units below it (60000) |
+| `PNR_CUT` | `parent:child`, a unit above the limit laid out without the instances of the child module (`crb_cfr_cancel:crb_cfr_pulse_gen`) |
+| `PNR_MODULES` | modules or units run by this invocation, a subset of the scope (default every unit in scope); the summary still covers the whole scope |
 | `PNR_BUILD` | layout folder (default `$(BUILD)/pnr`), one folder per unit |
-| `PNR_TIME_LIMIT` | wall-clock limit of one unit's flow run in seconds (3600); a stopped run is listed with the last stage it completed |
+| `PNR_TIME_LIMIT` | wall-clock limit of one unit's flow run in seconds (14400); a stopped run is listed with the last stage it completed |
+| `PNR_DEADLINE` | a time of day (as `date -d` reads it) by which every run is stopped; each run's limit is shortened to the time left, and a run is not started with less than a minute left |
 | `PNR_MEMORY_KB` | address-space limit per flow run |
 
-A finished unit is not run again while its inputs are unchanged, and a failed or stopped one is not either. Remove the unit's folder in `PNR_BUILD` to repeat its run. Run `make pnr` without `-j`, because a layout run can take several gigabytes and two threads.
+A finished unit is not run again while its inputs are unchanged, and a failed or stopped one is not either. Remove the unit's folder in `PNR_BUILD` to repeat its run. The flow's own rules must run one after the other, so the flow is started without the jobserver of the outer make, and `make -j2 pnr` runs two units at a time, each with `NUM_CORES` threads. Two of the largest units in scope together exceed the memory of this machine, so those are run one at a time (`PNR_MODULES`).
 
-| file in `PNR_BUILD/<unit>` | content |
+| file in `PNR_BUILD` | content |
 | --- | --- |
-| `status.txt` | exit status of the flow run (124 when it was stopped at the time limit) |
-| `report.log` | output of the report run |
-| `flow.log`, `flow_time.txt` | flow output, and run time and peak memory of the flow run |
-| `pnr.rpt` | the figures of the summary row |
-| `logs/`, `reports/`, `results/` | the flow's own logs, reports and results (`6_final.odb`, `6_final.spef`, `6_final.gds`) |
+| `scope.json`, `scope.mk` | every unit with its cells and macros including the units below it, whether it is in scope, and the instances left out of it |
+| `summary.txt` | output of the summary |
+| `<unit>/status.txt` | exit status of the flow run (124 when it was stopped at the time limit) and the limit it ran with |
+| `<unit>/cut.v` | the netlist without the left-out instances (units named in `PNR_CUT` only) |
+| `<unit>/report.log` | output of the report run |
+| `<unit>/flow.log`, `<unit>/flow_time.txt` | flow output, and run time and peak memory of the flow run |
+| `<unit>/pnr.rpt` | the figures of the summary row |
+| `<unit>/logs/`, `reports/`, `results/` | the flow's own logs, reports and results (`6_final.odb`, `6_final.spef`, `6_final.gds`) |
 
 ### Layout results
 
-Measured by `make pnr` on the shipped design. Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair, without fill and tap cells. Run time is the wall-clock time of one flow run with two threads on the shared 8-core machine, at a load average of about 30 during these runs.
+Measured with the rules of `make pnr`, one unit per make invocation and two at a time, on the netlists of the `make synth` run described in the verification chapter (revision `f7adb87` with `crb_cfr_cancel` made a unit). Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair, without fill and tap cells. Run time is the wall-clock time of one flow run with two threads on the shared 8-core machine, at a load average between 7 and 25, with two layout runs at a time. Units marked * were run with a hold margin of 10 ps, before it was raised to 25 ps, so a new `make pnr` runs them again. For the three routed units marked *, the report step was run by hand with the command of its rule.
 
 | unit | cells | macros | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| crb_timing | 42 | 0 | 34.0 | 18.6 % | yes | 0 | 1755.1 | 40.8 | 1829.7 | 30.7 | 7.0 |
-| crb_cfr_mem_port | 513 | 1 | 2783.4 | 16.0 % | yes | 0 | 1632.4 | 11.1 | 1773.3 | 6.8 | 13.2 |
-| crb_dac_port | 417 | 0 | 320.4 | 17.5 % | yes | 0 | 1493.6 | 75.8 | 1693.9 | 47.7 | 13.9 |
-| crb_axi_mem | 3568 | 0 | 2840.7 | 16.5 % | yes | 0 | 1278.8 | 42.8 | 1577.3 | 32.2 | 29.9 |
-| crb_cfr_pulse_gen | stopped in detailed route at the 60-minute limit | | | | no | | | | | | 60.0 |
+| crb_ram_1r1w (fakeregfile_128x64) * | failed in clock tree synthesis (exit 2), last stage completed: placement | | | | no | | | | | | 2.4 |
+| crb_ram_1rw (fakeram7_256x32) | failed in clock tree synthesis (exit 2), last stage completed: placement | | | | no | | | | | | 2.3 |
+| crb_timing | 42 | 0 | 34.0 | 18.6 % | yes | 0 | 1755.1 | 40.8 | 1829.7 | 30.7 | 3.6 |
+| crb_sat_counter | 223 | 0 | 185.9 | 16.7 % | yes | 0 | 1448.3 | 70.7 | 1677.7 | 47.2 | 4.0 |
+| crb_adapt_own * | 409 | 0 | 291.2 | 18.2 % | yes | 0 | 986.3 | 58.3 | 1037.5 | 39.7 | 12.8 |
+| crb_dac_port | 417 | 0 | 320.4 | 17.5 % | yes | 0 | 1493.6 | 75.8 | 1693.9 | 47.7 | 4.0 |
+| crb_cfr_mem_port | 583 | 1 | 2,783.4 | 16.2 % | yes | 0 | 1632.4 | 37.0 | 1773.4 | 20.6 | 5.3 |
+| crb_ram_1rw (4 x 2 fakeram7_2048x39) * | 1,188 | 8 | 180,745.7 | 15.1 % | yes | 0 | 911.7 | 64.1 | 1418.3 | 35.1 | 108.3 |
+| crb_lut_synth_conv * | 717 | 0 | 611.6 | 16.3 % | yes | 0 | 1272.7 | 11.3 | 1606.5 | 15.8 | 16.1 |
+| crb_solver_fix2sf | 1,227 | 0 | 1,200.0 | 15.9 % | yes | 0 | 1206.8 | 36.6 | 1574.4 | 27.9 | 9.4 |
+| crb_solver_fadd | 2,041 | 0 | 1,833.7 | 15.7 % | yes | 0 | 951.1 | 49.4 | 1429.5 | 29.9 | 8.6 |
+| crb_lut_synth_step | 3,196 | 0 | 2,369.8 | 16.5 % | yes | 0 | 645.5 | 35.0 | 1308.0 | 25.7 | 12.4 |
+| crb_axi_mem | 3,568 | 0 | 2,840.7 | 16.5 % | yes | 0 | 1278.8 | 42.8 | 1577.3 | 32.2 | 12.6 |
+| crb_adapt_seq | stopped on request, last stage completed: floorplan | | | | no | | | | | | 1.5 |
+| crb_dpd_mag | stopped on request, last stage completed: netlist read | | | | no | | | | | | 0.5 |
+| crb_cfr_cancel (one of three variants, without its pulse generators) | 9,230 | 1 | 10,109.9 | 16.6 % | yes | 0 | 832.6 | 37.3 | 963.5 | 14.1 | 28.6 |
+| crb_cfr_pulse_gen | stopped on request, last stage completed: global route | | | | no | | | | | | 28.2 |
 
-The hold failures of synthesis at the fast corner (flip-flop to memory macro pins, -2.3 ps before placement) do not remain in the two units that contain such paths. In `crb_cfr_mem_port` the request registers reach the `fakeram7_256x32` pins with +6.8 ps after routing. In `crb_cfr_pulse_gen` the write registers reach the `fakeregfile_128x64` pins with +9.5 ps after clock tree synthesis and before any repair, and the run was stopped in its first detailed route iteration, so the unit has no post-route figures. Its timing after global route was read once with OpenROAD from the global route result (`5_1_grt.odb`, parasitics estimated from the global route), outside `make pnr`: +820.4 ps setup and +31.3 ps hold at WC, +1688.3 ps setup and +10.1 ps hold at BC. These figures do not count as a pass. The third path of that kind, from the cancellation registers to the delay line macro, lies in `crb_cfr_stage`, which was not laid out.
+The runs were made smallest first, except that the cancellation unit and the pulse generator were moved ahead, and the three runs still going were stopped before their time limit (flow status 124). Of the 39 units in scope, 12 were routed with no router violation, no unrouted net and positive setup and hold slack at both corners. Two failed, three were stopped and 22 were not started.
 
-Every other unit of the design was not attempted, 48 of the 53 units, among them every unit with more than 40,000 cells including the units below it (`crb_regs` with its chain blocks at about 51,000 cells by the synthesis counts, `crb_cfr_stage`, `crb_tx_chain`, the adaptation engine and the top). At the rate measured here a 16,000-cell unit does not finish within the hour, so these need a less loaded machine, more threads or a further split. `make pnr` therefore fails on the stopped run and on the units not laid out.
+The two memory wrappers with a single macro and no standard cells (`crb_ram_1r1w` and the `fakeram7_256x32` variant of `crb_ram_1rw`) fail in clock tree synthesis. Every input drives a macro pin directly and misses the 50 ps macro hold time by about 13 ps against the 20 ps input budget, and the repair stops with `RSZ-0060` (maximum buffer count), because the resizer allows buffers only in proportion to the instances of the design, which is one macro. The same wrappers pass inside the units that contain them (`crb_cfr_mem_port` and `crb_cfr_cancel`).
+
+Hold at BC on flip-flop to memory macro pins, which fails by up to 2.3 ps before placement, closes after clock tree synthesis, repair and routing wherever it was laid out:
+
+| macro | path | hold BC after routing | unit |
+| --- | --- | --- | --- |
+| `fakeram7_256x32`, pulse software copy | request register to address and data pins | +20.6 ps | `crb_cfr_mem_port` |
+| `fakeregfile_128x64`, stage delay line | write address register to address pins | +20.2 ps | `crb_cfr_cancel` |
+| `fakeregfile_128x64`, stage delay line | unit input (the stage's sample register, 20 ps budget) to data pins | +14.1 ps | `crb_cfr_cancel` |
+| `fakeregfile_128x64`, pulse memory | write register to write enable, address and data pins | not routed | `crb_cfr_pulse_gen` |
+
+The first run of `crb_cfr_cancel`, with a hold margin of 10 ps, ended with +3.4 ps from the address register and -1.4 ps from the unit input to the data pins at BC, which is why the margin is now 25 ps. The pulse generator was stopped in detailed route. Its global route report, with parasitics estimated from the global route, shows +25.1 ps hold at BC from the write registers to the data pins and no hold violation, but these figures do not count as a pass.
+
+The units above the scope are not laid out on this machine. About 30,000 cells route in an hour here, and 60,000 cells take about 18 GB of memory.
+
+| unit | cells with the units below it | macros |
+| --- | --- | --- |
+| crb_out_cond | 74,694 | 0 |
+| crb_lut_synth | 83,430 | 0 |
+| crb_protect | 95,499 | 0 |
+| crb_duc_carrier | 122,404 | 0 |
+| crb_solver | 132,719 | 3 |
+| crb_cfr_stage (3 variants) | 172,229 | 10 |
+| crb_dpd_actuator | 218,353 | 48 |
+| crb_align | 383,689 | 0 |
+| crb_duc | 492,871 | 0 |
+| crb_corr_accum | 806,299 | 6 |
+| crb_tx_chain | 1,303,090 | 78 |
+| crb_adapt_engine | 1,449,316 | 25 |
+| crb_dfe_top | 6,856,186 | 337 |
+
+The summary therefore fails `make pnr`: two units failed, three were stopped and 22 units in scope were not laid out.
 
 ## Limits
 
