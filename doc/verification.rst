@@ -1829,8 +1829,8 @@ Results
      - ``formal``
    * - deliberate one-line RTL faults of the mutant table caught
      - every row, at most two waived
-     - 66 rows: 62 killed by their tests, 2 proved equivalent with eqy
-       (M18, M21), 2 waived with their reasons (M43, M44)
+     - 66 rows: 63 killed by their tests, 2 proved equivalent with eqy
+       (M18, M21), 1 waived with its reason (M43)
      - ``mutants``
    * - line and branch coverage of the RTL, and the test plan's cover points
      - 90 % each, every cover point
@@ -1994,6 +1994,11 @@ outside its idle state, so the flag never reaches the table, and the row first
 survived every test. The converter now asserts that its valid output is low in
 the clock after a reset or a flush (``a_empty_after_flush``), the usual rule
 for a valid signal out of reset, and the row is killed by that assertion.
+The same assertion kills M44, which kept the converter pipeline running
+through a flush and was waived before, so its waiver is withdrawn. Both rows
+fail in the first clock after a test's first reset (M53 in
+``synth_stop_convert``, M44 in ``reg_reset_values``), because the pipeline
+then holds valid flags that the reset did not clear.
 
 Coverage
 --------
@@ -2047,19 +2052,15 @@ The shipped build runs on one simulation thread. Verilator's worker threads wait
    * - Run
      - Wall time
      - Note
-   * - ``.ci/run`` from a fresh clone with an empty HOME, six cores (2 to 7)
-     - 34 min 24 s (130.5 min of CPU time)
-     - the other two cores ran the two-core mutant run below, and ``make synth`` shared the six cores
-   * - the same command's steps on two cores (``taskset -c 0,1``), other cores busy with other work
-     - about 71 min in two runs
-     - lint, elaboration, the builds, ``make test`` and ``make formal`` took 40 min on a tree before the last engine tests, and ``make mutants`` took 30 min on the final tree; no single two-core run of the whole command completed
-   * - eight cores
-     - not measured
-     - the machine was shared during the whole session
+   * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, revision ``16c8aa7``
+     - 24 min 11 s (134 min of CPU time)
+     - no other run on the machine
+   * - ``.ci/run`` from a fresh clone with an empty HOME, two cores (``taskset -c 0,1``), revision ``a72cb94``
+     - 64 min 1 s
+     - other builds and layout runs shared the machine and were free to use the same two cores; this revision had 77 of the 84 reduced top-level tests and 50 of the 66 mutant rows, which took 280 s and 3.9 min of CPU time more in the eight-core run (``tb-test`` and ``mutants``), so the later revision is expected near 69 min on two cores, not measured
 
-The closed-loop runs on the second seed and through the Wiener-Hammerstein PA
-and the four alignment variants were added after the runs above, so neither
-figure includes them. Each closed-loop run is a test group of its own and runs
+Both runs above include the closed-loop runs on the second seed and through
+the Wiener-Hammerstein PA and the four alignment variants. Each closed-loop run is a test group of its own and runs
 beside the other groups. Their times were measured on this machine while
 other work kept about 20 runnable processes on its eight cores, so the
 wall times are four to six times the CPU times and only the CPU times carry

@@ -24,7 +24,7 @@ Crabapple-DFE is the transmit digital front end of a 4T4R 5G NR TDD radio unit, 
 - Crest factor reduction: three peak-cancellation stages with x2 interpolated peak search, a grouping window of 2 to 16 samples, eight pulse generators per stage, 128-tap pulses from shadowed pulse banks, dropped-peak counters and a 16-entry drop log.
 - DPD actuator: twelve LUT branches with memory depth 4 and lag/lead -2 to +2, ping-pong banks swapped at a symbol marker together with their branch delays, an engine write port of one entry of every branch per clock, bypass.
 - Output conditioner: integer and 1/64-sample Farrow delay, gain, IQ-imbalance matrix, DC offset, raised-cosine TDD ramps of 1 to 1024 samples, protection trip, saturation counters.
-- Adaptation engine, indirect learning over up to 24 GMP basis functions: capture of 16,384 samples of the DPD output and the observation with switch-settling holdoff and lead-in, coarse lag by cross-correlation, fine delay, inverse loop gain and quality, correlation accumulation in block floating point on 64 complex MAC lanes, damped Cholesky in a 36-bit floating-point format with an ill-conditioning flag, LUT synthesis held above the fitted peak, round robin over the enabled chains with ten rejection reasons, LUT ownership by handshake, an adaptation reset of its own, and capture-only mode for software.
+- Adaptation engine, indirect learning over up to 24 GMP basis functions: capture of 16,384 samples of the DPD output and the observation with switch-settling holdoff and lead-in, coarse lag by cross-correlation, fine delay, inverse loop gain and quality, correlation accumulation in block floating point on 64 complex MAC lanes, damped Cholesky in a 36-bit floating-point format with an ill-conditioning flag, LUT synthesis held above the fitted peak, round robin over the enabled chains with ten rejection reasons and a programmable lead-in time-out, LUT ownership by handshake, an adaptation reset of its own, and capture-only mode for software.
 - Statistics on one selectable chain and tap (CCDF over sixteen thresholds, power, peak), per-stage peak counts and upconverter saturation counts; per-chain power and power-ratio protection with alarms.
 - Control: APB4 register file with counters, sticky interrupt status, per-chain resets and external register blocks; AXI4 subordinate (INCR, WRAP, FIXED, up to 256 beats) for the LUT, pulse and capture memories, with reads and writes served fairly; C register header `sw/crb_dfe_regs.h`.
 - End-to-end latency from symbol strobe to DAC port: 283 clocks in the shipped build.
@@ -47,14 +47,15 @@ With `-k` one failing target does not hide the others. `coverage` reads the data
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang `-Wextra -Werror` on the shipped build; waivers, each with its reason, are in `rtl/lint/verilator.vlt` |
 | `make elab` | Yosys (`read_slang`) elaborates the whole shipped design and fails on any latch, combinational loop, undriven or multiply driven net |
-| `make test` | every self-checking suite, the target measurements included, ending with one `N passed, N failed` line; the reduced top-level and unit suites run on builds that carry the coverage hook |
+| `make test` | every self-checking suite, the target measurements included, ending with one `N passed, N failed` line; the reduced top-level and unit suites run on builds that carry the coverage hook, and the units that hold memories and part of the reduced top level run again on builds with simulation models of the ASAP7 macros (`dv/macros`) |
 | `make formal` | SymbiYosys proofs of the saturating counter, LUT bank ownership, the engine's ownership handshake and the memory port's order, each with a simulation twin and deliberate test bugs that must fail |
 | `make mutants` | applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the suite or the single test (`suite:test`) that must catch it, or proves it equivalent with eqy |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from the data that `make test` leaves, with the exclusions of `dv/coverage/exclusions.txt`; fails under 90 %, on missing data, or on a cover point that is neither reached nor listed as a known issue |
 | `make synth` | outside CI: bottom-up synthesis of the shipped design for ASAP7 with the OpenROAD flow scripts, every unique module mapped once, timed before placement at the slow and fast corners |
-| `make pnr` | outside CI: the OpenROAD flow on single units of the shipped design from their synthesis netlists, to routing and post-route timing at the slow and fast corners; fails on any failed, missing or not attempted unit |
+| `make pnr` | outside CI: the OpenROAD flow on every unit of at most 60,000 standard cells with the units below it, from their synthesis netlists, to routing and post-route timing at the slow and fast corners; fails on any unit in scope that is not routed clean with positive slack, and lists the larger units |
+| `make gls` | outside CI: the synthesized netlists of seven units in Icarus Verilog with the ASAP7 cell models, every flip-flop starting at X, against vectors recorded from their RTL |
 
-Tools: Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys with yices and bitwuzla, eqy, g++, ccache and Python 3 with NumPy; `make synth` also needs the OpenROAD flow scripts in `FLOW_HOME`. Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches, the adaptation engine at full size); lint, elaboration, the smoke tests, the throughput runs, the closed-loop run and the crest-factor run use the shipped sizes.
+Tools: Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys with yices and bitwuzla, eqy, g++, ccache and Python 3 with NumPy; `make synth` and `make pnr` also need the OpenROAD flow scripts in `FLOW_HOME`, and `make gls` needs Icarus Verilog. Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches, the adaptation engine at full size); lint, elaboration, the smoke tests, the throughput runs, the closed-loop runs and the crest-factor run use the shipped sizes.
 
 ## Measured results
 
@@ -64,22 +65,26 @@ Measured on this repository's own testbenches. Each figure names the make target
 | --- | --- | --- | --- |
 | samples per clock per chain over 10^6 clocks, shipped build, engine adapting every chain, plan changes and TDD transitions every few thousand clocks | exactly 2 | exactly 2 on all four chains, 1,000,851 clocks, 4,110,492 DAC beats bit-exact with the model | `make tb-throughput` |
 | ACLR of the PA model output after five adaptation iterations, two-carrier 100+100 MHz 256QAM, PA at about 33 dBc uncorrected | at least 48 dBc | 58.1 / 58.8 / 60.2 / 59.1 dBc on chains 0 to 3 | `make adapt-target` |
-| NMSE of the PA model output after five iterations, after the best delay (to 1/64 sample) and complex gain | at most -38 dB | -48.6 / -50.4 / -47.5 / -57.3 dB; after the best whole-sample delay -35.0 / -36.6 / -38.8 / -36.3 dB, because the PA model's own group delay of 0.027 sample then counts as error | `make adapt-target` |
-| clocks from capture start to LUT swap, every chain | at most 150,000 | 89,427 to 89,755 | `make adapt-target` |
+| the same on the carrier data of a second seed | at least 48 dBc | 59.6 / 59.4 / 56.8 / 57.6 dBc | `make adapt-target-seed2` |
+| the same through a second PA model (Wiener-Hammerstein, stronger memory), 33.0 dBc uncorrected | at least 48 dBc | 53.4 / 54.5 / 54.3 / 54.5 dBc | `make adapt-target-wiener` |
+| NMSE of the PA model output after five iterations, after the best delay (to 1/64 sample) and complex gain | at most -38 dB | -48.6 / -50.4 / -47.5 / -57.3 dB; second seed -48.7 / -50.5 / -47.4 / -57.4 dB; second PA -45.3 / -46.1 / -44.7 / -47.7 dB. After the best whole-sample delay the first PA gives -35.0 / -36.6 / -38.8 / -36.3 dB, because its own group delay of 0.027 sample then counts as error | `make adapt-target`, `make adapt-target-seed2`, `make adapt-target-wiener` |
+| clocks from capture start to LUT swap, every chain | at most 150,000 | 89,427 to 89,755 in all three runs | `make adapt-target` and its two variants |
 | PAPR at 0.01 % CCDF and CFR-added EVM per carrier | 7.5 dB and 2.0 % | 7.50 dB and 2.59 % / 2.58 %, **missed** (ACLR 59.4 dB) | `make cfr-target` |
+| lowest EVM at 7.5 dB PAPR of an ideal CFR whose correction stays on the occupied subcarriers, same signal | (bound, no target) | 2.36 % / 2.36 %, so no in-band CFR reaches 2.0 % on this signal; peak cancellation reaches 2.07 % only at a CFR-added ACLR of 45.4 dB | `make cfr-sweep` |
 | CFR output bound, three seeds of eight slots, three stages | no sample over | none of 26,542,116 | `make cfr-bound` |
 | upconverter images and NCO spurs, RTL output | 70 dB and 90 dB below the carrier | -86.5 dBc and -113.5 dBc | `make duc-spectrum` |
 | accumulator and solver durations | 52,000 and 8,000 clocks | 49,828 and 4,933 | `make accum-unit`, `make solver-unit` |
 | alignment estimate, start to estimates | 22,000 clocks | 21,118 | `make tb-test` (assertion a_estimation_clocks) |
-| self-checking tests, unit and top level, targets included | all pass | 304 passed, 0 failed; the crest-factor miss is listed, not counted | `make test` |
+| self-checking tests, unit and top level, targets included | all pass | 491 passed, 0 failed; the crest-factor miss is listed, not counted | `make test` |
 | proofs and their test bugs | all pass | 28 passed, 0 failed (four proofs, their simulation twins and test bugs) | `make formal` |
-| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 50 rows: 46 killed by their tests, 2 proved equivalent with eqy, 2 waived with their reasons | `make mutants` |
-| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 98.5 % lines (5,096 of 5,176), 97.6 % branches (1,825 of 1,869); 59 of 66 cover points, **missed** (the other 7 are listed as known issues) | `make coverage` |
+| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 66 rows: 63 killed by their tests, 2 proved equivalent with eqy, 1 waived with its reason | `make mutants` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 98.9 % lines (5,125 of 5,184), 98.0 % branches (1,838 of 1,875); 66 of 66 cover points | `make coverage` |
+| gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
 | setup slack before placement, whole shipped design, slow corner | positive | at least 409.6 ps in every unit; 6,856,664 cells and 337 macros | `make synth` |
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** (hold repair runs only after clock-tree synthesis) | `make synth` |
 | layout of single units: routed, DRC, setup and hold slack after routing at WC and BC | every unit routed, no violation, positive slack | 4 of 53 units (crb_timing, crb_cfr_mem_port, crb_dac_port, crb_axi_mem) routed with no DRC violation and positive slack, worst hold +6.8 ps at BC on flip-flop to macro pins; crb_cfr_pulse_gen stopped at the one-hour limit, 48 units not attempted, **failing** | `make pnr` |
 
-`.ci/run` passed from a fresh clone with an empty HOME in 34 min 24 s on six cores of this machine, which it shared with a synthesis run (130.5 min of CPU time), over the half-hour aim; it was not timed on eight cores. On two cores its steps took about 71 minutes, measured in two parts (lint to formal on an earlier tree, the mutants on the final one), within the two-hour limit but not shown in one run.
+`.ci/run` passed from a fresh clone with an empty HOME in 24 min 11 s on all eight cores of this machine (134 min of CPU time, revision `16c8aa7`). On two cores (`taskset -c 0,1`) it passed in one run in 64 min 1 s on revision `a72cb94`, which lacked 7 top-level tests and 16 mutant rows of the present suite (about 9 min of CPU time), while other work shared the machine; the present suite was not timed on two cores.
 
 ## Known issues
 
