@@ -1381,7 +1381,7 @@ Every unit below the top is timed with the netlists of all units below it linked
 Results
 ~~~~~~~
 
-Slack in ps at the slow (WC) and fast (BC) corners, 2.713 ns clock, after ``repair_design`` and before placement, measured by ``make synth``. Cells are the standard cells of the unit itself, without the units it instantiates. The full run was made on revision ``f7adb87`` with its 51 units. ``crb_cfr_cancel`` was then made a unit, so that the delay line of a CFR stage can be laid out, and ``make synth`` was run again. That run synthesized only the three cancellation units and the three stages, timed them and the chain again, and took the other figures over from the full run. The table gives the summary of the second run.
+Slack in ps at the slow (WC) and fast (BC) corners, 2.713 ns clock, after ``repair_design`` and before placement, measured by ``make synth``. Cells are the standard cells of the unit itself, without the units it instantiates. The full run was made on revision ``f7adb87`` with its 51 units. ``crb_cfr_cancel`` was then made a unit, so that the delay line of a CFR stage can be laid out, and ``make synth`` was run again. That run synthesized only the three cancellation units and the three stages, timed them and the chain again, and took the other figures over from the full run. ``make synth`` was run a third time on revision ``16c8aa7``, after the solver split, the lead-in time-out and the reset of the sequencer's iteration copies and of the AXI read beat. It synthesized again the units whose elaborated text changed (the sequencer, the adaptation registers, the solver and three of its arithmetic units, the AXI memory port, the engine, the chain, the CFR stages and the peak detector) and took the rest over. The table gives the summary of this third run: 6,856,099 standard cells and 337 macros over 54 units, worst setup +409.6 ps at WC, and the hold failures below unchanged. The engine's worst setup path now ends in the adaptation registers (+659.4 ps).
 
 ==============================  =========  ========  ========  =======  ========  =======
 unit                            instances  cells     WC setup  WC hold  BC setup  BC hold
@@ -1395,21 +1395,21 @@ crb_dpd_actuator                4          5,053     1043.7    2.6      1679.3  
 crb_out_cond                    4          20,780    409.6     21.2     1185.8    21.1
 crb_dac_port                    4          304       1738.6    2.6      1821.2    12.1
 crb_regs                        1          1,404     1235.9    2.6      1580.4    12.1
-crb_axi_mem                     1          3,222     1498.8    23.3     1708.7    22.2
+crb_axi_mem                     1          3,215     1494.1    23.3     1706.5    22.2
 crb_timing                      1          31        1794.4    23.4     1851.2    21.8
-crb_adapt_engine                1          4,613     1009.9    2.6      1066.9    1.1
+crb_adapt_engine                1          4,613     659.4     2.6      1067.3    1.1
 crb_capture                     1          18,568    1259.7    2.6      1698.1    7.5
 crb_align                       1          93,513    1009.9    2.6      1724.9    12.1
 crb_corr_accum                  1          77,011    1140.3    2.6      1659.5    1.1
-crb_solver                      1          64,331    1409.5    2.6      1702.2    12.1
+crb_solver                      1          63,796    1409.5    2.6      1686.8    12.1
 crb_lut_synth                   1          42,128    797.2     21.2     1382.0    21.1
-crb_adapt_seq                   1          3,231     708.1     31.6     915.3     25.3
-crb_regs_adapt                  1          6,237     1015.6    31.0     1466.0    25.3
+crb_adapt_seq                   1          3,705     752.0     33.0     933.0     26.1
+crb_regs_adapt                  1          6,218     659.4     22.3     1308.2    21.6
 crb_stats                       1          20,979    412.2     22.3     1194.9    21.6
 crb_protect                     1          2,259     1072.4    2.6      1502.5    12.1
 ==============================  =========  ========  ========  =======  ========  =======
 
-A unit's slack covers every unit below it. The largest modules without a row of their own are ``crb_duc_carrier`` (16 instances, 112,382 cells), ``crb_cfr_peak_detect`` (12, 35,178), ``crb_cfr_pulse_gen`` (96, 16,024), ``crb_dpd_branch`` (48, 16,303) and ``crb_accum_lane`` (64, 8,820). The whole design has 6,856,186 standard cells and 337 memory macros over 54 units (6,856,522 over 51 units in the full run, where each stage and its cancellation logic were mapped together).
+A unit's slack covers every unit below it. The largest modules without a row of their own are ``crb_duc_carrier`` (16 instances, 112,382 cells), ``crb_cfr_peak_detect`` (12, 35,178), ``crb_cfr_pulse_gen`` (96, 16,024), ``crb_dpd_branch`` (48, 16,303) and ``crb_accum_lane`` (64, 8,820). The whole design has 6,856,099 standard cells and 337 memory macros over 54 units (6,856,186 in the second run and 6,856,522 over 51 units in the full run, where each stage and its cancellation logic were mapped together).
 
 Synthesis of the 51 units of the full run took 99.8 minutes of run time in total, the longest being ``crb_duc_carrier`` at 17.5 minutes, and no run used more than 0.6 GB. The 22 timing runs took 45.5 minutes, the longest being the adaptation engine at 14.2 minutes and 7.1 GB, and a chain took 5.8 minutes and 6.6 GB. Elaboration and the split take 16 s and 7 s. With two runs at a time the full run took 74 minutes of wall-clock time on the shared machine, which was loaded by other builds and, for the last hour, by two layout runs. The second run took 13 minutes.
 

@@ -80,9 +80,9 @@ Measured on this repository's own testbenches. Each figure names the make target
 | deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 66 rows: 63 killed by their tests, 2 proved equivalent with eqy, 1 waived with its reason | `make mutants` |
 | line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 98.9 % lines (5,125 of 5,184), 98.0 % branches (1,838 of 1,875); 66 of 66 cover points | `make coverage` |
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
-| setup slack before placement, whole shipped design, slow corner | positive | at least 409.6 ps in every unit; 6,856,664 cells and 337 macros | `make synth` |
-| hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** (hold repair runs only after clock-tree synthesis) | `make synth` |
-| layout of single units: routed, DRC, setup and hold slack after routing at WC and BC | every unit routed, no violation, positive slack | 4 of 53 units (crb_timing, crb_cfr_mem_port, crb_dac_port, crb_axi_mem) routed with no DRC violation and positive slack, worst hold +6.8 ps at BC on flip-flop to macro pins; crb_cfr_pulse_gen stopped at the one-hour limit, 48 units not attempted, **failing** | `make pnr` |
+| setup slack before placement, whole shipped design, slow corner | positive | at least 409.6 ps in every unit; 6,856,099 cells and 337 macros over 54 units | `make synth` |
+| hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis; after layout the same kind of path has +20.6 ps (`crb_cfr_mem_port`) and +20.2 ps (`crb_cfr_cancel`), and the pulse generators' macro paths were not routed | `make synth`, `make pnr` |
+| layout of every unit of at most 60,000 cells with the units below it (39 units): routed, DRC, setup and hold slack after routing at WC and BC | every unit in scope routed, no violation, positive slack | 12 of 39 routed with no router violation and positive slack at both corners, among them the CFR cancellation unit with its delay-line macro (worst hold +14.1 ps at BC); the two single-macro RAM wrappers failed in clock-tree synthesis on hold repair, 3 units were stopped and 22 not started; the 13 larger units are not laid out on this machine and are listed with their cell counts in `syn/README.md`, **failing** | `make pnr` |
 
 `.ci/run` passed from a fresh clone with an empty HOME in 24 min 11 s on all eight cores of this machine (134 min of CPU time, revision `16c8aa7`). On two cores (`taskset -c 0,1`) it passed in one run in 64 min 1 s on revision `a72cb94`, which lacked 7 top-level tests and 16 mutant rows of the present suite (about 9 min of CPU time), while other work shared the machine; the present suite was not timed on two cores.
 

@@ -155,7 +155,7 @@ The first run of `crb_cfr_cancel`, with a hold margin of 10 ps, ended with +3.4 
 
 The units above the scope are not laid out on this machine. About 30,000 cells route in an hour here, and 60,000 cells take about 18 GB of memory.
 
-| unit | cells with the units below it | macros |
+| unit | cells with the units below it (second synthesis run, before the last engine and solver changes) | macros |
 | --- | --- | --- |
 | crb_out_cond | 74,694 | 0 |
 | crb_lut_synth | 83,430 | 0 |
