@@ -1821,7 +1821,7 @@ Results
      - ``cfr-bound``
    * - self-checking suites, unit and top level, targets included
      - all pass
-     - 304 passed, 0 failed; the crest-factor miss is listed, not counted
+     - 491 passed, 0 failed; the crest-factor miss is listed, not counted
      - ``test``
    * - proofs with their simulation twins and deliberate test bugs
      - all pass
@@ -1834,8 +1834,7 @@ Results
      - ``mutants``
    * - line and branch coverage of the RTL, and the test plan's cover points
      - 90 % each, every cover point
-     - 98.5 % of lines and 97.6 % of branches; 59 of 66 cover points (missed,
-       the other 7 listed as known issues)
+     - 98.9 % of lines and 98.0 % of branches; 66 of 66 cover points
      - ``coverage``
    * - PAPR at 0.01 % CCDF and CFR-added EVM per carrier
      - 7.5 dB and 2.0 %
@@ -2024,15 +2023,15 @@ The figures below are those of ``make coverage`` in a run of ``.ci/run`` from a 
      - Measured
    * - lines of the RTL
      - 90 %
-     - 98.5 % (5,096 of 5,176)
+     - 98.9 % (5,125 of 5,184)
    * - branches of the RTL
      - 90 %
-     - 97.6 % (1,825 of 1,869)
+     - 98.0 % (1,838 of 1,875)
    * - cover points of the test plan
      - every one
-     - 59 of 66, missed (the other 7 are listed as known issues)
+     - 66 of 66
 
-In that run seven cover points were not reached: ``c_reject_overflow``, ``c_synth_waits_swap``, ``c_switch_in_holdoff`` and ``c_lead_in_timeout`` of the sequencer, ``c_bus_read_in_engine_reset`` of the capture unit and ``c_refine_limit`` and ``c_refine_hollow`` of the alignment engine. The tests lut_overflow, synth_waits_swap, switch_holdoff, lead_in_timeout, capture_read_reset, align_refine_limit and align_refine_hollow were added after that run, and each reaches its point in its own run on the coverage build of the reduced top level. The figures in the table have not been measured again with them.
+The run was made on revision ``16c8aa7``. The cover points ``c_reject_overflow``, ``c_synth_waits_swap``, ``c_switch_in_holdoff``, ``c_lead_in_timeout``, ``c_bus_read_in_engine_reset``, ``c_refine_limit`` and ``c_refine_hollow``, which an earlier run missed, are reached by lut_overflow, synth_waits_swap, switch_holdoff, lead_in_timeout, capture_read_reset, align_refine_limit and align_refine_hollow.
 
 Files under 90 % are the clamp functions whose arms end in ``return`` (``crb_dpd_sum``, ``crb_duc_combiner``, ``crb_duc_halfband``, ``crb_duc_x3``, ``crb_align_farrow``), ``crb_align_apply``, whose output clamps no test takes, and ``crb_sat_counter``, whose saturation no simulation reaches.
 
