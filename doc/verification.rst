@@ -2102,12 +2102,7 @@ over to CI.
      - 571 s, 843 s
      - ``tb-test``
 
-The additions come to 18 to 19 minutes of CPU time, or about 2.5 minutes of
-wall time when spread over eight cores. On two cores, where the groups run two
-at a time, the two new closed-loop groups take 5 to 6 minutes side by side
-and the four tests add about 4 minutes to ``tb-test``, so the two-core run
-grows by about 10 minutes. These are estimates from the CPU times, because
-``.ci/run`` was not rerun.
+The additions come to 18 to 19 minutes of CPU time. Both ``.ci/run`` figures above include them.
 
 Not run
 -------
