@@ -9,6 +9,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.5
 
+# every unit in scope has over 400 ps of setup slack before placement, and at 15 % utilization routing
+# sees no congestion, so the timing- and routability-driven passes of global placement only cost run time
+export GPL_TIMING_DRIVEN = 0
+export GPL_ROUTABILITY_DRIVEN = 0
+
 # repair hold past zero, because the repair sees estimated parasitics and routing took up to 11 ps off
 # the hold slack of input to macro pin paths at BC
 export HOLD_SLACK_MARGIN = 25

@@ -80,12 +80,20 @@ def main():
                         result.append(name)
         return result
 
+    # a unit of one macro and nothing else is no layout unit: its pins are placed, routed and timed
+    # inside every unit that holds it, and alone it leaves hold repair no buffer budget
+    def macro_only(unit):
+        cells, macro_count, children = own[unit]
+        return cells == 0 and not children and macro_count == 1
+
     entries = []
     for unit, entry in units.items():
         cells, macro_count = total(unit)
         entries.append(
             dict(unit=unit, definition=entry["definition"], cells=cells, macros=macro_count,
-                 scope=cells <= args.max_cells, removed=[], below=below(unit))
+                 scope=cells <= args.max_cells and not macro_only(unit), macro_only=macro_only(unit),
+                 macro_kind=entry["macros"][0] if macro_only(unit) and entry.get("macros") else None,
+                 removed=[], below=below(unit))
         )
 
     # units laid out above the limit without some of their children
@@ -105,7 +113,13 @@ def main():
             entry.update(cells=cells, macros=macro_count, scope=True, removed=removed, below=below(unit, (child,)),
                          full_cells=entry["cells"])
 
-    entries.sort(key=lambda item: (item["cells"], item["unit"]))
+    # the units in scope that lay out each macro-only unit
+    for entry in entries:
+        if entry["macro_only"]:
+            entry["held_by"] = sorted(item["unit"] for item in entries if item["scope"] and entry["unit"] in item["below"])
+
+    # largest first, so that no long run is left at the tail
+    entries.sort(key=lambda item: (-item["cells"], item["unit"]))
     with open(os.path.join(args.out, "scope.json.tmp"), "w") as handle:
         json.dump(dict(max_cells=args.max_cells, units=entries), handle, indent=1)
         handle.write("\n")

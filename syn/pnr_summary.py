@@ -123,7 +123,8 @@ def main():
     scope = json.loads(args.scope.read_text())
     limit = scope["max_cells"]
     units = [entry for entry in scope["units"] if entry["scope"]]
-    above = [entry for entry in scope["units"] if not entry["scope"]]
+    above = [entry for entry in scope["units"] if not entry["scope"] and not entry.get("macro_only")]
+    macro_only = [entry for entry in scope["units"] if entry.get("macro_only")]
 
     header = ["unit", "cells", "macros", "core um2", "util %", "routed", "DRC",
               "setup WC", "hold WC", "setup BC", "hold BC", "min (peak MB)"]
@@ -150,6 +151,11 @@ def main():
         print()
         print("worst hold slack at macro input pins in ps, from registers and from any startpoint")
         print_table(["unit", "register WC", "register BC", "any WC", "any BC"], macro_rows)
+    if macro_only:
+        print()
+        print_table(["unit of one macro", "macro", "placed, routed and timed inside"],
+                    [[entry["unit"], entry["macro_kind"] or "-", " ".join(entry["held_by"]) or "no unit in scope"]
+                     for entry in macro_only])
     if above:
         print()
         print_table(["unit above the scope", "cells", "macros", "reason"],

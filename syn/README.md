@@ -61,9 +61,21 @@ Run it with `make -j2 synth` to keep two flow runs at a time.
 
 ### Scope
 
-The units laid out are chosen by size. `pnr_scope.py` reads the synthesis statistics of every unit and counts its standard cells with those of every unit below it, each child unit as often as it is instantiated. Every unit with at most `PNR_MAX_CELLS` (60,000) cells is in scope, the smallest first. Larger units are not laid out on this machine, because about 30,000 cells route in an hour here and 60,000 cells already take about 18 GB of the 24 GB that the layout runs share with other builds. They are listed by the summary with their cell counts and do not fail the target.
+The units laid out are chosen by size. `pnr_scope.py` reads the synthesis statistics of every unit and counts its standard cells with those of every unit below it, each child unit as often as it is instantiated. Every unit with at most `PNR_MAX_CELLS` (60,000) cells is in scope, and the runs start with the largest, so that no long run is left at the end. Larger units are not laid out on this machine, because about 30,000 cells route in an hour here and 60,000 cells already take about 18 GB of the 24 GB that the layout runs share with other builds. They are listed by the summary with their cell counts and do not fail the target.
 
 One unit above the limit is laid out in part. `crb_cfr_cancel` holds the delay line of a CFR stage (a `fakeregfile_128x64` behind `crb_ram_1r1w`) and the eight pulse generators of the stage, which make it more than twice the limit. The delay line is the only memory macro whose flip-flop to macro paths no other unit contains, so `PNR_CUT` names the cancellation unit with the pulse generators as the module to leave out. `pnr_cut.tcl` removes those instances from the unit's netlist with Yosys (`expose -evert`), and each of their pins becomes a port of the unit with the port budgets below. Their clock pins get no port. The pulse generators are laid out as units of their own.
+
+A unit made of one memory macro and nothing else is not a layout unit. It has no standard cell of its own, so hold repair in clock tree synthesis has no buffer budget (`RSZ-0060`), and its pins have no meaning without the registers that drive them. Its pins are placed, routed and timed inside every unit in scope that holds it, and the summary lists those units. The table below names, for every macro kind and use, the unit whose layout times the register to macro paths.
+
+| macro | use | wrapper | unit whose layout times it |
+| --- | --- | --- | --- |
+| `fakeregfile_128x64` | pulse memory of a pulse generator, one per generator | `crb_ram_1r1w` | `crb_cfr_pulse_gen` |
+| `fakeregfile_128x64` | delay line of a CFR stage | `crb_ram_1r1w` | `crb_cfr_cancel` (laid out without its pulse generators) |
+| `fakeregfile_128x64` | working memory of the solver | `crb_ram_1r1w` | none in scope (`crb_solver` is above the limit) |
+| `fakeram7_256x32` | software copy of the pulse banks of a CFR stage | `crb_ram_1rw` | `crb_cfr_mem_port` |
+| `fakeram7_256x32` | LUT banks of a DPD branch | `crb_ram_1rw` | `crb_dpd_branch` |
+| `fakeram7_256x32` | problem memory of the correlation accumulator (2 x 3 grid) | `crb_ram_1rw` grid, absorbed | none in scope (`crb_corr_accum` is above the limit) |
+| `fakeram7_2048x39` | capture buffers (4 x 2 grid each) | `crb_ram_1rw` grid | the grid unit itself, and `crb_capture` |
 
 `pnr_scope.py` also stops when a unit's netlist and the split disagree on the units below it, which is how a parent netlist left over from an earlier split shows.
 
