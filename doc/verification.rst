@@ -663,7 +663,7 @@ keeps every write with the clock in which it lands, so a bus read is checked
 against the word that was in the bank when the read landed. Every bus access
 made while ``i_lut_own`` is high must be refused.
 
-.. list-table:: New tests of the DPD unit testbench (make dpd-unit, 12, 3 and 1 branches)
+.. list-table:: Engine port tests of the DPD unit testbench (make dpd-unit, 12, 3 and 1 branches)
    :header-rows: 1
    :widths: 22 78
 
@@ -997,8 +997,8 @@ found the fifth, which was in the model.
 * A software swap still pending when ENABLE[c] was set went live with the
   engine's branch delays, because the chain chose the delays by the ownership
   level. The chain now records with each request whose delays the swap takes
-  (swap_pending_enable). The model had the same choice and was changed from the
-  new text of the adaptation chapter.
+  (swap_pending_enable). The model had the same choice and now follows the
+  adaptation chapter.
 * In capture-only mode the buffers were owned in the drain after an abort,
   against the chapter (drain_readback).
 * An adaptation reset applied in the check clock of a capture-only capture set
@@ -1171,8 +1171,8 @@ apply clock of the release, and the test checks that placement.
 Results
 ~~~~~~~
 
-Measured on a copy of the work tree taken at 17:35 with the model hooks in
-place, built in the testbench's reduced and shipped configurations.
+Each suite was run on its own build. The shipped-build figure comes from an
+earlier run of the same list.
 
 .. list-table:: Results
    :header-rows: 1
@@ -1187,13 +1187,13 @@ place, built in the testbench's reduced and shipped configurations.
    * - statistics and protection smoke, shipped build
      - 1 passed, 0 failed
      - ``make stats-smoke``
-   * - model self-test with the new model files
-     - 49 passed, 0 failed
+   * - model self-test
+     - 51 passed, 0 failed
      - ``make model-test``
 
-No disagreement between the RTL and the chapter was found, so no case was
-handed back. prot_burst_end counted 0 trips at 32 and 128 alignments with
-FLOOR 2^24 and 3 trips at 32 alignments with FLOOR 0.
+The tests found no disagreement between the RTL and the chapter. In ``make
+stats-test`` prot_burst_end counted 0 trips at 32 and 128 alignments with
+FLOOR 2^24 and 5 trips at 32 alignments with FLOOR 0.
 
 Deliberate test bugs
 ~~~~~~~~~~~~~~~~~~~~
@@ -1259,7 +1259,9 @@ Formal proofs
 
 Three proofs cover the shared state that random simulation reaches least
 often: the ownership of the DPD LUT banks, the engine's ownership handshake,
-and the order and fairness of the AXI memory port. Each proof instantiates
+and the order and fairness of the AXI memory port. The fourth, the counter
+proof of ``make formal-counter``, is given in the Statistics and protection
+chapter, section Counter proof. Each proof instantiates
 the unmodified RTL at a small size inside a property module in
 ``dv/formal/<name>/``. The RTL is read with ``SYNTHESIS`` defined, so its own
 concurrent assertions are left to simulation. Every formal property is one

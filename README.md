@@ -31,7 +31,9 @@ Crabapple-DFE is the transmit digital front end of a 4T4R 5G NR TDD radio unit, 
 
 ## Documents
 
-The specification is in `doc/` (reStructuredText, index in `index.rst`): `interface.rst` (ports, registers, memory map, resets and ordering rules), the unit chapters `duc.rst`, `cfr.rst`, `dpd.rst`, `out_cond.rst`, `adaptation.rst`, `capture_align.rst`, `corr_accum.rst`, `solver.rst` and `stats.rst`, the test plan and results in `verification.rst`, and `design_review.rst`. Software sees the block through `sw/crb_dfe_regs.h`. The synthesis flow is described in `syn/README.md`.
+The specification is written in reStructuredText in `doc/`. It consists of the interface specification (ports, registers, memory map, resets and ordering rules), one chapter for each of the upconverter, crest factor reduction, DPD actuator, output conditioner, adaptation engine, capture and alignment engines, correlation accumulator, regularized solver, and statistics and protection, the verification chapter with the test plan and results, and the design review. Software sees the block through `sw/crb_dfe_regs.h`. The synthesis and layout flow is described in `syn/README.md`, and the testbench, the reference model and the coverage flow in the READMEs of their folders under `dv/`.
+
+CRB_VERSION reads 0x00010000 (version 1.0), with the major version in bits 31:16 and the minor version in bits 15:0.
 
 ## Build and test
 

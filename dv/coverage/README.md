@@ -11,6 +11,9 @@ The benches of the suites in `COV_SUITES` are built with Verilator `--coverage-l
 | cfr-unit | stage 0 with 8 generators, stage 2 with 2 generators |
 | tb-test | reduced top level (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches) |
 | stats-test | the same reduced build |
+| cfr-unit-macros, dpd-unit-macros, accum-unit-macros, solver-unit-macros | the builds of their unit suites again, with `CRB_ASAP7_MACROS` and the macro models |
+| ram-unit-macros | the RAM wrappers alone on the macro models |
+| tb-test-macros | the reduced top level with `CRB_ASAP7_MACROS` and the macro models |
 
 `make coverage` depends on `make test` and then only reads the data and writes the report.
 
@@ -54,4 +57,4 @@ The lines between `` `ifdef CRB_ASAP7_MACROS `` and `` `else `` in the RAM wrapp
 
 The report is written to `$(BUILD)/coverage/report.txt`, with every point never reached in `uncovered.txt`, the merged data in `merged.dat` and `filtered.dat`, and annotated sources in `annotate/`. For each cover point it gives the count and the tests that reached it. The run ends with one `N passed, N failed` line, which also goes to `$(RESULT_FILE)` when it is set.
 
-Not run under coverage: cfr-target and cfr-bound (their own plain build), the shipped-size top-level runs (tb-smoke, tb-throughput, adapt-target) and the mutant and proof targets.
+Not run under coverage: cfr-target and cfr-bound (their own plain build), the shipped-size top-level runs (tb-smoke, stats-smoke, tb-throughput, adapt-target, adapt-target-seed2, adapt-target-wiener), duc-spectrum (a run of the reduced build outside `COV_SUITES`, which writes no data), model-test, the table checks and the mutant and proof targets.

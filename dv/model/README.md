@@ -1,6 +1,6 @@
 # Reference model
 
-The reference model is a C++ transaction-level model of Crabapple-DFE, written from the specification. It predicts, clock by clock, the carrier `tready` and the DAC `tdata` and `tvalid` of every chain, bit-exact. Every RTL unit of a chain has one model class, and `ChainModel` and `DfeModel` connect them as `crb_tx_chain` and `crb_dfe_top` do. Everything is in namespace `crb` and builds with `g++ -O2 -std=c++17`.
+The reference model is a C++ transaction-level model of Crabapple-DFE, written from the specification. It predicts, clock by clock and bit-exact, the carrier `tready` and the DAC `tdata` and `tvalid` of every chain, the observation port, the interrupt and every APB and AXI answer. Every RTL unit of a chain has one model class, and `ChainModel` and `DfeModel` connect them as `crb_tx_chain` and `crb_dfe_top` do. Everything is in namespace `crb` and builds with `g++ -O2 -std=c++17`.
 
 | file | contents |
 |---|---|
@@ -19,9 +19,11 @@ The reference model is a C++ transaction-level model of Crabapple-DFE, written f
 | `crb_model_accum.{h,cpp}`, `crb_model_solver.{h,cpp}` | bit-exact models of the correlation accumulator and the solver, with their own unit testbenches |
 | `crb_model_stats.{h,cpp}` | `StatsModel` (`crb_stats`, block 0xC000) and `ProtectModel` (`crb_protect`, block 0xD000) |
 | `crb_float_adapt.{h,cpp}` | `AdaptFloatModel`, the floating-point twin of the fit and of the alignment estimate, used by the alignment tests as an independent delay and gain |
-| `crb_model_rf.{h,cpp}` | testbench models of the PA (`PaModel`), the observation loop (`ObsLoop`), the RF switch (`RfSwitch`), the observation ADC (`ObsAdc`) and all of them together (`ObsFrontEnd`) |
+| `crb_float_cfr.{h,cpp}`, `crb_float_cfr_run.cpp` | `FloatCfrStage`, the floating-point twin of a CFR stage, and the command-line tool that `make cfr-target`, `make cfr-bound` and `make cfr-sweep` build from it |
+| `crb_model_rf.{h,cpp}` | testbench models of the PA (`PaModel`, and `WienerPaModel` for the Wiener-Hammerstein PA), the observation loop (`ObsLoop`), the RF switch (`RfSwitch`), the observation ADC (`ObsAdc`) and all of them together (`ObsFrontEnd`) |
 | `crb_model_top.{h,cpp}` | `DfeModel` (`crb_dfe_top`) |
 | `test_model.cpp` | self-test of the model, run by `make model-test` |
+| `model.mk` | the `model-test` and `duc-spectrum` targets |
 
 ## Clock convention
 
@@ -49,7 +51,7 @@ The pulse bus of `CfrStageModel` carries the tap number (0 to 127) of the stage'
 
 ## Stand-ins
 
-A unit whose model is not yet in the tree is replaced in `ChainModel` by a stand-in that delays the stream by the stated latency and answers every memory request with `err`. A stand-in is exact only where the unit's document says the unit is a plain delay (CFR and DPD bypass). While a stand-in sees a valid beat in any other configuration, `ChainModel::step()` throws `ModelIncomplete`, so a comparison against the RTL with that unit active stops with an error instead of passing. `DfeModel::stand_ins()` lists the units that are stood in.
+Every unit of a chain has its model in the tree, so no stand-in is built. A unit whose model file is missing is replaced in `ChainModel` by a stand-in that delays the stream by the stated latency and answers every memory request with `err`. A stand-in is exact only where the unit's document says the unit is a plain delay (CFR and DPD bypass). While a stand-in sees a valid beat in any other configuration, `ChainModel::step()` throws `ModelIncomplete`, so a comparison against the RTL with that unit active stops with an error instead of passing. `DfeModel::stand_ins()` lists the units that are stood in.
 
 ## Top level
 

@@ -34,7 +34,7 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 
 | test | what it covers |
 |---|---|
-| reg_reset_values | reset value of every register, pslverr on every unmapped and misaligned address |
+| reg_reset_values | reset value of every register, among them CRB_ID and CRB_VERSION, whose values the model takes from sw/crb_dfe_regs.h; pslverr on every unmapped and misaligned address |
 | reg_access | random values and byte strobes on every register, refused out-of-range fields, plan lock and swap refusals, chain reset bits |
 | reg_random | 3000 random reads and writes across mapped and unmapped addresses |
 | reg_irq | underflow and strobe error interrupts, enables, W1C, counter clear |
@@ -79,19 +79,32 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | lut_overflow | a loop gain of 0.04, which the inverse gain limit turns into a table beyond Q2.14: rejected for LUT overflow under SAT_LIMIT 0 with the bank unchanged, swapped under SAT_LIMIT 0xFFF |
 | capture_read_reset | capture memory bursts across the setting and the clearing of the adaptation reset, and reads and a write during it |
 | lead_in_timeout | lead-in time-out T equal to LEAD_IN and one above it in capture-only mode, then every chain without downlink in continuous mode: select moves every HOLDOFF + T + 3 clocks in round robin, a T written during a wait applies from the next visit, uplink rejections counted |
+| swap_pending_enable | a software swap still pending when the engine takes the bank completes with the software branch delays |
+| synth_stop_convert | an enable clear, a chain reset and an adaptation reset while the synthesizer converts coefficients; the next iteration's table is compared with the model from its swap |
+| drain_readback | a capture-only capture whose chain is reset during the capture; the buffers are read through the memory port from the end of the capture on |
+| reset_capture_end | the adaptation reset set from three clocks before to two clocks after the check clock of a capture-only capture; an end inside the reset counts nothing, raises no interrupt and holds no capture |
+| align_frac_sweep, align_lag_edges, align_gains | alignment through a PA without memory: 20 fractional loop delays over the whole step with known gains, peak lags on, beyond and just inside the edges of the lag window, and inverse gains over magnitude and phase, judged against the accuracy of the Capture and alignment engines chapter |
+| align_frac_sweep_memory, align_lag_edges_memory, align_gains_memory, align_frac_sweep_wiener | the same cases through the polynomial PA and the delay sweep through the Wiener-Hammerstein PA, judged against the loop's delay and gain plus those of the PA's best linear fit |
+| stats_regs, stats_ccdf, stats_window, stats_peaks, stats_duc_sat, stats_resets, prot_power, prot_ratio, prot_burst_end, stats_smoke | statistics, protection and upconverter saturation counts, described in the verification chapter, section Statistics and protection at the top level |
 | align_refine_limit, align_refine_hollow | carriers at plus and minus 0.30 and 0.42 of the sample rate, so the correlation beats between integer lags; the delay of every capture equals the chapter's refinement worked out by the testbench from the capture, and at least two captures reach a quotient over 16 (W not positive) |
 
 ## Builds and runs
 
-Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches). The smoke tests, the throughput tests and the closed-loop target run on the shipped build (4, 4, 3, 8, 12), compiled and simulated with `TB_THREADS` threads (4 unless set).
+Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches). The smoke tests, a few register, memory port and capture tests, the throughput tests and the closed-loop targets run on the shipped build (4, 4, 3, 8, 12), which simulates on `TB_THREADS` threads (one unless set). A third build is the reduced one on the ASAP7 macro models.
 
 | target | what it does |
 |---|---|
-| `make tb-build` | builds both configurations under `$(BUILD)/tb` |
-| `make tb-test` | runs dv/tb/tests_reduced.txt on the reduced build, eight at a time |
+| `make tb-build` | builds the reduced and the shipped configuration under `$(BUILD)/tb` |
+| `make tb-build-macros` | builds the reduced configuration with `CRB_ASAP7_MACROS` and the macro models of dv/macros |
+| `make tb-test` | runs dv/tb/tests_reduced.txt on the reduced build, `JOBS` at a time (every core unless set) |
+| `make stats-test` | runs dv/tb/tests_stats.txt on the reduced build (dv/tb/stats.mk) |
+| `make tb-test-macros` | runs dv/tb/tests_macros.txt on the macro build |
 | `make tb-smoke` | runs dv/tb/tests_shipped.txt on the shipped build |
-| `make tb-throughput` | runs the throughput tests on the shipped build, with software and with engine swaps |
+| `make stats-smoke` | runs dv/tb/tests_stats_shipped.txt on the shipped build |
+| `make tb-throughput` | runs dv/tb/tests_throughput.txt on the shipped build, with software and with engine swaps |
 | `make adapt-target` | runs `adapt_target` on the shipped build and judges ACLR, NMSE and iteration clocks with dv/scripts/adapt_target.py (dv/tb/adapt.mk) |
+| `make adapt-target-seed2`, `make adapt-target-wiener` | the same on the carrier data of a second seed, and through the Wiener-Hammerstein PA model |
+| `make duc-spectrum` | runs `duc_spectrum` on the reduced build and judges the capture with dv/scripts/duc_spectrum.py (dv/model/model.mk) |
 
 A single test runs as `Vtb +test=NAME +seed=N` and prints one line starting with `RESULT`; `+verbose` also lists every APB and AXI transfer. The runner dv/tb/run_tests.sh counts a test without a RESULT line or past its wall-clock limit as failed, reports tests listed as `test|tb:NAME|reason` in dv/tests/known_issues.txt without failing, and ends with `N passed, N failed`.
 
