@@ -1211,12 +1211,14 @@ which it is free and an address valid is high, by these rules in order:
 
 Rule 1 keeps a manager that queues write bursts back to back from holding off
 reads, so a waiting read is served at the latest after the write burst in
-progress. A write waits at most for the read burst in progress and for one read
-burst whose address was valid before its own. A read whose address is accepted
-after the response of a write returns the data of that write, and a write
-never passes a read that was waiting before it.
+progress. A write waits at most for the burst in progress and, when that burst
+is a write, for one read burst whose address is valid in the clock after its
+write response, even if that address rose after the write's own. A read whose
+address is accepted after the response of a write returns the data of that
+write, and a write never passes a read that was waiting before it.
 
-``o_awready`` and ``o_arready`` are registered. When the port is free and an
+``o_awready`` and ``o_arready`` are decoded from the port's state register and
+depend on no input in the same clock. When the port is free and an
 address valid is high in clock t, the ready is high for one clock in t + 1,
 where the handshake takes place. Write data are accepted from the clock after
 the address handshake, one beat per clock while ``i_wvalid`` is high. A write
@@ -1317,7 +1319,8 @@ must be synchronized to ``i_clk`` outside the block. The chain reset of chain
 Full reset
 ~~~~~~~~~~
 
-Every ready and valid output of the block is a register. They are all low from
+Every ready and valid output of the block is driven from registers, with no
+combinational path from a block input. They are all low from
 the first clock edge that samples ``i_rst_n`` low until reset ends, so no port
 accepts a transfer while the logic behind it is in reset. A transfer that
 would have completed on that first edge is discarded.
