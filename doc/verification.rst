@@ -150,7 +150,7 @@ Test plan
      - see Adaptation engine at the top level
      - see there
    * - power-ratio protection does not trip at the end of a downlink burst
-     - top: prot_burst_end
+     - top: prot_burst_end, prot_burst_end_long
      - passing
    * - statistics, protection and upconverter saturation counts
      - see Statistics and protection at the top level
@@ -836,6 +836,11 @@ Test plan
        over chains without downlink, a time-out written during a wait
      - top: lead_in_timeout
      - passing
+   * - lead-in time-out at the reset value of 2^22 clocks, HOLDOFF and
+       LEAD_IN at theirs: END in t1 + T, seen at ``o_irq`` HOLDOFF + T + 3
+       clocks after the select move, the rejection counted
+     - top: lead_in_timeout_reset
+     - passing
    * - fine delay refinement with the quotient limited to 16 and with W zero
        or negative, the delay equal to the chapter's arithmetic on the capture
      - top: align_refine_limit, align_refine_hollow
@@ -1140,6 +1145,17 @@ at a fixed seed per carrier.
        left trips again; checks off and the predistortion returns; FLOOR at
        1.25 and 0.8 times the mean input of 4,096-sample windows decides
        whether the ratio check trips
+   * - prot_ratio_full_scale
+     - both carriers of every chain a constant at 225 degrees, clipped by the
+       combiner to I = Q = -32768, so every window sum is W x 2^31 and reaches
+       2^43 at 4,096 samples. A statistics window at the actuator input and
+       output shows POWER = SAMPLES x PEAK. With the actuator bypassed, R of
+       4095 and 4096 at every window length from 64 to 4,096 samples, R of 0
+       and 0xFFFF, FLOOR and POWER_LIMIT at p - 1 and p. With flat tables of
+       gain 0.75 and 0.7, R at floor(4096 x S_out / S_in) and one either
+       side, which with gain 0.75 includes the tie 4096 x S_out = 2304 x
+       S_in. Each alarm must rise exactly when the chapter's inequality
+       holds, at t_e + 6 or t_e + 10
    * - prot_burst_end
      - design review S2. Bursts of 170 slots in a period of 257 slots (771
        clocks, 3 more than a multiple of 256), so successive burst ends step
@@ -1149,6 +1165,11 @@ at a fixed seed per carrier.
        The same 32 alignments with FLOOR 0 must trip at least once, which
        shows that the sweep reaches the case. The alignments are counted from
        the clock at which the last sample of each burst is taken
+   * - prot_burst_end_long
+     - the stimulus and tables of prot_burst_end with 512-, 1,024-, 2,048-
+       and 4,096-sample windows, FLOOR 2^24, one length per chain at a time.
+       Every one of the 256 to 2,048 alignments is met, at least one window of
+       each length has its mean input above the floor, and no window trips
    * - stats_resets
      - a chain reset of every chain in the middle of a window on it, with the
        power alarm of the last chain set (kept through the chain resets);

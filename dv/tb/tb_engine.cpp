@@ -486,4 +486,83 @@ TestRegistrar lead_in_timeout("lead_in_timeout", 1000000, [](Env &env) {
   env.apb_read(ENGINE_LAST_RESULT);
 });
 
+// The lead-in time-out at its reset value of 2^22 clocks, with HOLDOFF and LEAD_IN at theirs, in
+// capture-only mode on a chain without downlink. The select moves in t0 + 1, END is t1 + T and its
+// REJECT reaches o_irq through the block bit and the output register in t1 + T + 2, so the two port
+// events lie HOLDOFF + T + 3 clocks apart. A visit with T = 64 follows as a reference.
+TestRegistrar lead_in_timeout_reset("lead_in_timeout_reset", 4400000, [](Env &env) {
+  constexpr uint16_t ENGINE_IRQ_ENABLE = CRB_EXT_ADAPT_BASE + CRB_ADAPT_IRQ_ENABLE;
+  env.reset();
+  dl_low(env);
+  const uint32_t timeout = env.apb_read(ENGINE_TIMEOUT);
+  const uint32_t holdoff = env.apb_read(ENGINE_HOLDOFF);
+  const uint32_t lead_in = env.apb_read(ENGINE_LEAD_IN);
+  env.check(timeout == 1u << 22, format("LEAD_IN_TIMEOUT reads %08x after reset", timeout));
+  env.check(holdoff == 0x200 && lead_in == 0x100, format("HOLDOFF %u and LEAD_IN %u after reset", holdoff, lead_in));
+  env.apb_write_ok(ENGINE_IRQ_ENABLE, CRB_ADAPT_IRQ_REJECT);
+  env.apb_write_ok(CRB_IRQ_ENABLE, CRB_IRQ_BLOCK(0));
+  env.apb_write_ok(ENGINE_CTRL, CRB_ADAPT_MODE_CAPTURE);
+  const uint32_t capture = env.apb_read(ENGINE_LAST_CAPTURE);
+
+  uint64_t moved = 0, raised = 0;
+  int select = env.top().o_obs_chain_sel;
+  bool irq = env.top().o_irq;
+  env.monitors.push_back([&] {
+    if (env.top().o_obs_chain_sel != select) {
+      select = env.top().o_obs_chain_sel;
+      if (!moved) moved = env.cycle();
+    }
+    if (env.top().o_irq && !irq && !raised) raised = env.cycle();
+    irq = env.top().o_irq;
+  });
+
+  // the switch returns to CRB_OBS_CTRL between iterations, so the visit goes to the next chain
+  auto visit = [&](uint32_t t, const char *what) {
+    const int c = (select + 1) % CHAINS;
+    env.check(!env.top().o_irq, format("%s: o_irq high before START", what));
+    const uint32_t rejected = env.apb_read(reject_counter(c, CRB_ADAPT_REASON_UPLINK));
+    moved = raised = 0;
+    const uint64_t ended = env.model().engine().iterations_ended();
+    env.apb_write_ok(ENGINE_START, start_word(c));
+    env.wait_until([&] { return moved != 0; }, 100, format("%s: the select move", what));
+    env.check(select == c, format("%s: the select moved to chain %d, not %d", what, select, c));
+
+    // the last clock of the wait, t1 + T - 1, must still be LEAD_IN
+    const uint64_t last = moved + holdoff + t;
+    while (env.cycle() + 2 < last) env.tick();
+    auto status = std::make_shared<ApbOp>();
+    status->addr = ENGINE_STATUS;
+    env.apb_queue(status);
+    env.wait_until([&] { return env.apb_idle(); }, 100, format("%s: the status read", what));
+    env.check(status->apply_clock == last, format("%s: status read not placed in t1 + T - 1", what));
+    env.check((status->rdata & CRB_ADAPT_STATUS_STATE_MASK) == CRB_ADAPT_STATE_LEAD_IN,
+              format("%s: STATE %u in the last clock of the wait", what, status->rdata & CRB_ADAPT_STATUS_STATE_MASK));
+
+    env.wait_until([&] { return raised != 0; }, 100, format("%s: the REJECT interrupt", what));
+    env.check(env.model().engine().iterations_ended() == ended + 1, format("%s: not one iteration ended", what));
+    env.check(raised - moved == holdoff + t + 3,
+              format("%s: o_irq rose %llu clocks after the select move, expected HOLDOFF + T + 3 = %u", what,
+                     (unsigned long long)(raised - moved), holdoff + t + 3));
+    std::printf("lead_in_timeout_reset: %s, chain %d, o_irq %llu clocks after the select move\n", what, c,
+                (unsigned long long)(raised - moved));
+    env.run(4);
+    const uint32_t result = env.apb_read(ENGINE_LAST_RESULT);
+    env.check(result == rejection(c, CRB_ADAPT_REASON_UPLINK),
+              format("%s: LAST_RESULT %08x, expected %08x", what, result, rejection(c, CRB_ADAPT_REASON_UPLINK)));
+    env.check(env.apb_read(reject_counter(c, CRB_ADAPT_REASON_UPLINK)) == rejected + 1,
+              format("%s: the uplink rejection was not counted", what));
+    env.check(env.apb_read(ENGINE_IRQ_STATUS) == CRB_ADAPT_IRQ_REJECT, format("%s: IRQ_STATUS is not REJECT alone", what));
+    env.check(env.apb_read(ENGINE_LAST_CAPTURE) == capture, format("%s: LAST_CAPTURE changed with no capture", what));
+    env.check((env.apb_read(ENGINE_STATUS) & CRB_ADAPT_STATUS_STATE_MASK) == CRB_ADAPT_STATE_IDLE,
+              format("%s: the buffers are held after a time-out", what));
+    env.apb_write_ok(ENGINE_IRQ_STATUS, 0xf);
+    env.run(4);
+  };
+
+  visit(timeout, "T at its reset value");
+  env.apb_write_ok(ENGINE_TIMEOUT, 64);
+  visit(64, "T = 64");
+  env.monitors.clear();
+});
+
 }  // namespace tb

@@ -758,25 +758,165 @@ TestRegistrar prot_ratio("prot_ratio", 1000000, [](Env &env) {
   }
 });
 
-// design review S2: the end of a burst at every alignment against the window must not trip the
-// ratio check; with the floor at zero the same sweep must trip, which shows the case is reached
+// window sums at the 2^43 limit: both carriers of every chain hold a constant at 225 degrees, so the
+// combiner clips both parts of every sample and each window sum is W x p exactly
 
-TestRegistrar prot_burst_end("prot_burst_end", 2000000, [](Env &env) {
-  // 257 slots per burst period (771 clocks, 3 more than a multiple of 256), 170 of them carrying data,
-  // so successive burst ends step through every clock of a window of up to 256 clocks
-  constexpr int PERIOD = 257;
-  constexpr int BURST = 170;
-  constexpr int PERIODS = 8;
+namespace {
+
+struct WindowCase {
+  int log2;
+  uint32_t enables;
+  uint32_t ratio;
+  uint32_t floor;
+  uint32_t power_limit;
+};
+
+// one window from a restart. The alarms of chain c must rise at t_e + 6 and t_e + 10 exactly when
+// the chapter's inequalities on S_in = W x p_in and S_out = W x p_out hold, and the expected alarms
+// are returned as CRB_PROT_ALARM bits.
+uint32_t full_scale_window(Env &env, int c, const WindowCase &w, uint32_t p_in, uint32_t p_out, const char *what) {
+  env.apb_write_ok(prot_addr(pr::ch_ratio_limit(c)), w.ratio);
+  env.apb_write_ok(prot_addr(pr::ch_floor(c)), w.floor);
+  env.apb_write_ok(prot_addr(pr::ch_power_limit(c)), w.power_limit);
+  env.apb_write_ok(prot_addr(pr::ALARM), 0xffffffffu);
+  env.run(100);
+
+  using wide = unsigned __int128;
+  const wide width = wide(1) << w.log2;
+  const wide s_in = width * p_in, s_out = width * p_out;
+  const bool power = (w.enables & pr::CTRL_POWER_EN) && s_out > width * w.power_limit;
+  const bool ratio = (w.enables & pr::CTRL_RATIO_EN) && s_in > width * w.floor && 4096 * s_out > s_in * w.ratio;
+
+  auto ctrl = queue(env, true, prot_addr(pr::ch_ctrl(c)), w.enables | uint32_t(w.log2) << pr::CTRL_WINDOW_SHIFT);
+  settle(env);
+  const uint64_t t_e = ctrl->apply_clock + (uint64_t(1) << (w.log2 - 1));
+  uint64_t power_rise = 0, ratio_rise = 0;
+  while (env.cycle() < t_e + 12) {
+    env.tick();
+    if (!power_rise && env.model().protect().trip(c)) power_rise = env.cycle();
+    if (!ratio_rise && env.model().protect().bypass(c)) ratio_rise = env.cycle();
+  }
+  const uint32_t alarm = env.apb_read(prot_addr(pr::ALARM));
+  const std::string name = format("chain %d, %s, %d-sample window, R %u, FLOOR %u, POWER_LIMIT %u", c, what,
+                                  1 << w.log2, w.ratio, w.floor, w.power_limit);
+  env.check(bool(alarm & pr::alarm_power(c)) == power && bool(alarm & pr::alarm_ratio(c)) == ratio,
+            format("%s: alarms %03x, expected power %d ratio %d", name.c_str(), alarm, power, ratio));
+  env.check(power_rise == (power ? t_e + 6 : 0),
+            format("%s: power alarm rose at t_e + %lld", name.c_str(), (long long)(power_rise - t_e)));
+  env.check(ratio_rise == (ratio ? t_e + 10 : 0),
+            format("%s: ratio alarm rose at t_e + %lld", name.c_str(), (long long)(ratio_rise - t_e)));
+  env.check(env.apb_read(prot_addr(pr::ch_in_power(c))) == p_in && env.apb_read(prot_addr(pr::ch_out_power(c))) == p_out,
+            format("%s: window means moved off the constant", name.c_str()));
+
+  env.apb_write_ok(prot_addr(pr::ch_ctrl(c)), 12u << pr::CTRL_WINDOW_SHIFT);
+  env.apb_write_ok(prot_addr(pr::ALARM), 0xffffffffu);
+  return (power ? pr::alarm_power(c) : 0u) | (ratio ? pr::alarm_ratio(c) : 0u);
+}
+
+// power of the samples at a tap, which must be one constant over a 4,096-beat window
+uint32_t constant_power(Env &env, int c, int tap) {
+  uint32_t thresh[sr::THRESHOLDS] = {};
+  start_window(env, c, tap, 4096);
+  wait_window(env, 20000);
+  const WindowResult r = read_results(env);
+  check_window(env, r, 4096, thresh, format("chain %d tap %d", c, tap));
+  env.check(r.power == uint64_t(r.samples) * r.peak,
+            format("chain %d tap %d: POWER %llu is not SAMPLES x PEAK, the stream is not constant", c, tap,
+                   (unsigned long long)r.power));
+  clear_done(env);
+  return r.peak;
+}
+
+}  // namespace
+
+TestRegistrar prot_ratio_full_scale("prot_ratio_full_scale", 1000000, [](Env &env) {
+  env.reset();
+  start_strobes(env);
+  for (int c = 0; c < CHAINS; c++) {
+    for (int k = 0; k < CARRIERS; k++) {
+      CarrierSource &src = env.source[c][k];
+      src.pattern = CarrierSource::Pattern::TONE;
+      src.freq = 0.0;
+      src.amplitude = 1.0;
+      src.phase = 1.25 * M_PI;
+      env.apb_write_ok(chain_addr(c, CRB_CH_CAR_FREQ(k)), 0);
+      env.apb_write_ok(chain_addr(c, CRB_CH_CAR_PHASE(k)), 0);
+      env.apb_write_ok(chain_addr(c, CRB_CH_CAR_CTRL(k)), (0x4000u << CRB_CAR_CTRL_GAIN_SHIFT) | CRB_CAR_CTRL_ENABLE);
+    }
+    env.apb_write_ok(chain_addr(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
+  }
+  for (int c = 0; c < CHAINS; c++) wait_plan(env, c);
+  env.apb_write_ok(prot_addr(pr::IRQ_ENABLE), 0xffffffffu);
+  env.apb_write_ok(CRB_IRQ_ENABLE, CRB_IRQ_BLOCK(5));
+  env.run(2000);
+
+  // the clipped constant must come within 2^18 of 2^31, so S_in of a 4,096-sample window lies
+  // within 2^30 of 2^43
+  constexpr uint32_t NEAR_FULL = (1u << 31) - (1u << 18);
+  int ties = 0, windows = 0, power_trips = 0, ratio_trips = 0;
+  auto tally = [&](int c, uint32_t alarms) {
+    windows++;
+    power_trips += (alarms & pr::alarm_power(c)) != 0;
+    ratio_trips += (alarms & pr::alarm_ratio(c)) != 0;
+  };
+  for (int c = 0; c < CHAINS; c++) {
+    // predistorter bypassed, as after reset: S_out = S_in
+    const uint32_t p = constant_power(env, c, 1);
+    env.check(constant_power(env, c, 2) == p, format("chain %d: bypassed output power differs", c));
+    env.check(p >= NEAR_FULL, format("chain %d: clipped sample power %u, not near full scale", c, p));
+    std::printf("prot_ratio_full_scale: chain %d, sample power %u, S_in %llu at 4,096 samples\n", c, p,
+                (unsigned long long)(uint64_t(p) << 12));
+    for (int log2 = pr::WINDOW_LOG2_MIN; log2 <= pr::WINDOW_LOG2_MAX; log2++)
+      for (uint32_t ratio : {pr::RATIO_UNITY - 1, pr::RATIO_UNITY})
+        tally(c, full_scale_window(env, c, {log2, pr::CTRL_RATIO_EN, ratio, p - 1, 0xffffffffu}, p, p, "bypassed"));
+    const WindowCase limits[] = {
+        {12, pr::CTRL_RATIO_EN, 0xffffu, 0, 0xffffffffu},
+        {12, pr::CTRL_RATIO_EN, 0, p - 1, 0xffffffffu},
+        {12, pr::CTRL_RATIO_EN, 0, p, 0xffffffffu},
+        {12, pr::CTRL_POWER_EN, 0xffffu, 0, p - 1},
+        {12, pr::CTRL_POWER_EN, 0xffffu, 0, p},
+        {12, pr::CTRL_POWER_EN | pr::CTRL_RATIO_EN, pr::RATIO_UNITY - 1, p - 1, p - 1},
+    };
+    for (const WindowCase &w : limits) tally(c, full_scale_window(env, c, w, p, p, "bypassed"));
+
+    // predistorter on with a flat table: a fixed power gain below one, R on either side of it
+    for (const double gain : {0.75, 0.7}) {
+      const auto flat = [gain](double) { return std::complex<double>(gain, 0.0); };
+      const auto none = [](double) { return std::complex<double>(0.0, 0.0); };
+      load_luts(env, c, {lut(flat), lut(none)}, {0});
+      env.apb_write_ok(chain_addr(c, CRB_CH_CTRL), 0);
+      env.run(200);
+      const uint32_t p_out = constant_power(env, c, 2);
+      const uint32_t limit = uint32_t((uint64_t(p_out) << 12) / p);
+      ties += (uint64_t(p_out) << 12) == uint64_t(limit) * p;
+      std::printf("prot_ratio_full_scale: chain %d, table gain %.2f, output power %u, 4096 x S_out / S_in %u%s\n", c,
+                  gain, p_out, limit, (uint64_t(p_out) << 12) % p ? "" : " exactly");
+      for (uint32_t ratio : {limit - 1, limit, limit + 1})
+        tally(c, full_scale_window(env, c, {12, pr::CTRL_RATIO_EN, ratio, p - 1, 0xffffffffu}, p, p_out, "flat table"));
+      env.apb_write_ok(chain_addr(c, CRB_CH_CTRL), CRB_CH_CTRL_DPD_BYPASS);
+      env.run(200);
+    }
+  }
+  std::printf("prot_ratio_full_scale: %d windows, %d power trips, %d ratio trips\n", windows, power_trips, ratio_trips);
+  env.check(ties >= CHAINS, "no table gave 4096 x S_out = R x S_in exactly, so the tie was not reached");
+  env.check(power_trips > 0 && power_trips < windows && ratio_trips > 0 && ratio_trips < windows,
+            "the windows did not reach both outcomes of both checks");
+});
+
+// burst periods of carrier data with silence between them, and three LUT branches
+
+namespace {
+
+void burst_traffic(Env &env, int period, int burst, int periods) {
   ofdm_traffic(env, -15.0);
   for (int c = 0; c < CHAINS; c++)
     for (int k = 0; k < CARRIERS; k++) {
       const auto samples = ofdm_samples(uint64_t(500 + 16 * c + k), 1);
       std::vector<std::complex<double>> bursts;
-      for (int p = 0; p < PERIODS; p++)
-        for (int n = 0; n < PERIOD; n++)
-          bursts.push_back(n < BURST ? samples[size_t(p * BURST + n)] : std::complex<double>());
-      auto words = quantize(bursts, -15.0 + 10.0 * std::log10(double(PERIOD) / BURST));
-      env.source[c][k].file = words;
+      for (int p = 0; p < periods; p++)
+        for (int n = 0; n < period; n++)
+          bursts.push_back(n < burst ? samples[size_t(p * burst + n)] : std::complex<double>());
+      env.source[c][k].file = quantize(bursts, -15.0 + 10.0 * std::log10(double(period) / burst));
       env.source[c][k].file_offset = 0;
     }
   const auto branch0 = [](double r) { return std::polar(1.0 - 0.1 * r * r, 0.1 * r); };
@@ -786,6 +926,20 @@ TestRegistrar prot_burst_end("prot_burst_end", 2000000, [](Env &env) {
     load_luts(env, c, {lut(branch0), lut(branch1), lut(branch2)}, {0x00, 0x23, 0x61});
     env.apb_write_ok(chain_addr(c, CRB_CH_CTRL), 0);
   }
+}
+
+}  // namespace
+
+// design review S2: the end of a burst at every alignment against the window must not trip the
+// ratio check; with the floor at zero the same sweep must trip, which shows the case is reached
+
+TestRegistrar prot_burst_end("prot_burst_end", 2000000, [](Env &env) {
+  // 257 slots per burst period (771 clocks, 3 more than a multiple of 256), 170 of them carrying data,
+  // so successive burst ends step through every clock of a window of up to 256 clocks
+  constexpr int PERIOD = 257;
+  constexpr int BURST = 170;
+  constexpr int PERIODS = 8;
+  burst_traffic(env, PERIOD, BURST, PERIODS);
   env.apb_write_ok(prot_addr(pr::IRQ_ENABLE), 0xffffffffu);
   env.apb_write_ok(CRB_IRQ_ENABLE, CRB_IRQ_BLOCK(5));
   env.run(3000);
@@ -836,6 +990,100 @@ TestRegistrar prot_burst_end("prot_burst_end", 2000000, [](Env &env) {
   env.check(unprotected > 0, "with the floor at zero no burst end tripped, so the sweep does not reach the case");
   for (int c = 0; c < CHAINS; c++) env.apb_write_ok(prot_addr(pr::ch_ctrl(c)), 12u << pr::CTRL_WINDOW_SHIFT);
   env.apb_write_ok(prot_addr(pr::ALARM), 0xffffffffu);
+});
+
+
+// the burst stimulus of prot_burst_end with every window length from 512 to 4,096 samples, one
+// length per chain at a time. The period of 771 clocks is odd, so its burst ends step through every
+// clock of a power-of-two window within as many periods as the window has clocks.
+
+TestRegistrar prot_burst_end_long("prot_burst_end_long", 3000000, [](Env &env) {
+  constexpr int PERIOD = 257;
+  constexpr int BURST = 170;
+  constexpr uint32_t FLOOR = 1u << 24;
+  burst_traffic(env, PERIOD, BURST, 8);
+  env.apb_write_ok(prot_addr(pr::IRQ_ENABLE), 0xffffffffu);
+  env.apb_write_ok(CRB_IRQ_ENABLE, CRB_IRQ_BLOCK(5));
+  env.run(3000);
+
+  std::vector<int> lengths = {12, 11, 10, 9};
+  while (!lengths.empty()) {
+    std::vector<int> log2(CHAINS, 0);
+    for (int c = 0; c < CHAINS && !lengths.empty(); c++) {
+      log2[size_t(c)] = lengths.front();
+      lengths.erase(lengths.begin());
+    }
+
+    std::vector<uint64_t> clocks(CHAINS, 0), restart(CHAINS, 0), sent(CHAINS, 0);
+    uint64_t longest = 0;
+    for (int c = 0; c < CHAINS; c++) {
+      if (!log2[size_t(c)]) continue;
+      clocks[size_t(c)] = uint64_t(1) << (log2[size_t(c)] - 1);
+      longest = std::max(longest, clocks[size_t(c)]);
+      env.apb_write_ok(prot_addr(pr::ch_floor(c)), FLOOR);
+      env.apb_write_ok(prot_addr(pr::ch_ratio_limit(c)), 2 * pr::RATIO_UNITY);
+      auto ctrl = queue(env, true, prot_addr(pr::ch_ctrl(c)),
+                        pr::CTRL_RATIO_EN | uint32_t(log2[size_t(c)]) << pr::CTRL_WINDOW_SHIFT);
+      settle(env);
+      restart[size_t(c)] = ctrl->apply_clock;
+      sent[size_t(c)] = env.source[c][0].sent;
+    }
+
+    // burst ends by their clock within the window, and the windows whose ratio check was armed
+    std::vector<std::set<uint64_t>> ends(CHAINS);
+    std::vector<int> decided(CHAINS, 0), armed(CHAINS, 0), trips(CHAINS, 0);
+    std::vector<double> gain(CHAINS, 0.0);
+    const uint64_t end = env.cycle() + (longest + 1) * 3 * PERIOD;
+    env.monitors.push_back([&] {
+      for (int c = 0; c < CHAINS; c++) {
+        const size_t i = size_t(c);
+        if (!clocks[i]) continue;
+        if (env.source[c][0].sent != sent[i]) {
+          sent[i] = env.source[c][0].sent;
+          if (sent[i] % PERIOD == BURST && env.cycle() > restart[i])
+            ends[i].insert((env.cycle() - restart[i]) % clocks[i]);
+        }
+        // the powers of window k are loaded at the end of t_e + 5 = restart + k B + 5
+        if (env.cycle() > restart[i] + 5 && (env.cycle() - restart[i] - 5) % clocks[i] == 0 && env.cycle() < end) {
+          uint32_t in = 0, out = 0;
+          env.model().protect().peek(pr::ch_in_power(c), &in);
+          env.model().protect().peek(pr::ch_out_power(c), &out);
+          decided[i]++;
+          if (in > FLOOR) {
+            armed[i]++;
+            gain[i] = std::max(gain[i], double(out) / in);
+          }
+        }
+      }
+    });
+    while (env.cycle() < end) {
+      env.tick();
+      const uint32_t alarm = env.model().protect().alarm();
+      if (alarm && env.apb_idle()) {
+        for (int c = 0; c < CHAINS; c++) trips[size_t(c)] += (alarm & pr::alarm_ratio(c)) != 0;
+        queue(env, true, prot_addr(pr::ALARM), 0xffffffffu);
+      }
+    }
+    env.monitors.clear();
+    settle(env);
+
+    for (int c = 0; c < CHAINS; c++) {
+      const size_t i = size_t(c);
+      if (!clocks[i]) continue;
+      std::printf("prot_burst_end_long: chain %d, %d-sample window: %zu alignments, %d windows, %d armed, "
+                  "largest armed output/input %.3f, %d trips\n",
+                  c, 1 << log2[i], ends[i].size(), decided[i], armed[i], gain[i], trips[i]);
+      env.check(ends[i].size() == clocks[i], format("chain %d: burst ends met %zu of the %llu clocks of the window", c,
+                                                    ends[i].size(), (unsigned long long)clocks[i]));
+      env.check(armed[i] > 0, format("chain %d: no window had its input above the floor", c));
+      env.check(trips[i] == 0, format("chain %d: burst ends tripped the ratio check %d times with a %d-sample window",
+                                      c, trips[i], 1 << log2[i]));
+      env.apb_read(prot_addr(pr::ch_in_power(c)));
+      env.apb_read(prot_addr(pr::ch_out_power(c)));
+      env.apb_write_ok(prot_addr(pr::ch_ctrl(c)), 12u << pr::CTRL_WINDOW_SHIFT);
+    }
+    env.apb_write_ok(prot_addr(pr::ALARM), 0xffffffffu);
+  }
 });
 
 // chain reset and full reset in mid-window, with an APB access at the first chance after each

@@ -79,13 +79,14 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | lut_overflow | a loop gain of 0.04, which the inverse gain limit turns into a table beyond Q2.14: rejected for LUT overflow under SAT_LIMIT 0 with the bank unchanged, swapped under SAT_LIMIT 0xFFF |
 | capture_read_reset | capture memory bursts across the setting and the clearing of the adaptation reset, and reads and a write during it |
 | lead_in_timeout | lead-in time-out T equal to LEAD_IN and one above it in capture-only mode, then every chain without downlink in continuous mode: select moves every HOLDOFF + T + 3 clocks in round robin, a T written during a wait applies from the next visit, uplink rejections counted |
+| lead_in_timeout_reset | one lead-in time-out at the reset value of 2^22 clocks, with HOLDOFF and LEAD_IN at theirs, in capture-only mode: o_irq rises HOLDOFF + T + 3 clocks after the select move, STATE is LEAD_IN in the last clock of the wait, the uplink rejection is counted; then the same with T = 64 |
 | swap_pending_enable | a software swap still pending when the engine takes the bank completes with the software branch delays |
 | synth_stop_convert | an enable clear, a chain reset and an adaptation reset while the synthesizer converts coefficients; the next iteration's table is compared with the model from its swap |
 | drain_readback | a capture-only capture whose chain is reset during the capture; the buffers are read through the memory port from the end of the capture on |
 | reset_capture_end | the adaptation reset set from three clocks before to two clocks after the check clock of a capture-only capture; an end inside the reset counts nothing, raises no interrupt and holds no capture |
 | align_frac_sweep, align_lag_edges, align_gains | alignment through a PA without memory: 20 fractional loop delays over the whole step with known gains, peak lags on, beyond and just inside the edges of the lag window, and inverse gains over magnitude and phase, judged against the accuracy of the Capture and alignment engines chapter |
 | align_frac_sweep_memory, align_lag_edges_memory, align_gains_memory, align_frac_sweep_wiener | the same cases through the polynomial PA and the delay sweep through the Wiener-Hammerstein PA, judged against the loop's delay and gain plus those of the PA's best linear fit |
-| stats_regs, stats_ccdf, stats_window, stats_peaks, stats_duc_sat, stats_resets, prot_power, prot_ratio, prot_burst_end, stats_smoke | statistics, protection and upconverter saturation counts, described in the verification chapter, section Statistics and protection at the top level |
+| stats_regs, stats_ccdf, stats_window, stats_peaks, stats_duc_sat, stats_resets, prot_power, prot_ratio, prot_ratio_full_scale, prot_burst_end, prot_burst_end_long, stats_smoke | statistics, protection and upconverter saturation counts, described in the verification chapter, section Statistics and protection at the top level |
 | align_refine_limit, align_refine_hollow | carriers at plus and minus 0.30 and 0.42 of the sample rate, so the correlation beats between integer lags; the delay of every capture equals the chapter's refinement worked out by the testbench from the capture, and at least two captures reach a quotient over 16 (W not positive) |
 
 ## Builds and runs
