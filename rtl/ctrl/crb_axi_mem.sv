@@ -11,13 +11,13 @@ module crb_axi_mem
     input logic i_rst_n,
 
     // write address
-    input  logic [  AXI_ID_W-1:0] i_awid,
-    input  logic [AXI_ADDR_W-1:0] i_awaddr,
-    input  logic [ AXI_LEN_W-1:0] i_awlen,
-    input  logic [           2:0] i_awsize,
-    input  logic [           1:0] i_awburst,
-    input  logic                  i_awvalid,
-    output logic                  o_awready,
+    input  logic [   AXI_ID_W-1:0] i_awid,
+    input  logic [ AXI_ADDR_W-1:0] i_awaddr,
+    input  logic [  AXI_LEN_W-1:0] i_awlen,
+    input  logic [ AXI_SIZE_W-1:0] i_awsize,
+    input  logic [AXI_BURST_W-1:0] i_awburst,
+    input  logic                   i_awvalid,
+    output logic                   o_awready,
 
     // write data
     input  logic [AXI_DATA_W-1:0] i_wdata,
@@ -27,24 +27,24 @@ module crb_axi_mem
     output logic                  o_wready,
 
     // write response
-    output logic [AXI_ID_W-1:0] o_bid,
-    output logic [         1:0] o_bresp,
-    output logic                o_bvalid,
-    input  logic                i_bready,
+    output logic [  AXI_ID_W-1:0] o_bid,
+    output logic [AXI_RESP_W-1:0] o_bresp,
+    output logic                  o_bvalid,
+    input  logic                  i_bready,
 
     // read address
-    input  logic [  AXI_ID_W-1:0] i_arid,
-    input  logic [AXI_ADDR_W-1:0] i_araddr,
-    input  logic [ AXI_LEN_W-1:0] i_arlen,
-    input  logic [           2:0] i_arsize,
-    input  logic [           1:0] i_arburst,
-    input  logic                  i_arvalid,
-    output logic                  o_arready,
+    input  logic [   AXI_ID_W-1:0] i_arid,
+    input  logic [ AXI_ADDR_W-1:0] i_araddr,
+    input  logic [  AXI_LEN_W-1:0] i_arlen,
+    input  logic [ AXI_SIZE_W-1:0] i_arsize,
+    input  logic [AXI_BURST_W-1:0] i_arburst,
+    input  logic                   i_arvalid,
+    output logic                   o_arready,
 
     // read data
     output logic [  AXI_ID_W-1:0] o_rid,
     output logic [AXI_DATA_W-1:0] o_rdata,
-    output logic [           1:0] o_rresp,
+    output logic [AXI_RESP_W-1:0] o_rresp,
     output logic                  o_rlast,
     output logic                  o_rvalid,
     input  logic                  i_rready,
@@ -65,19 +65,19 @@ module crb_axi_mem
   localparam int RSP_COUNT_W = $clog2(RSP_FIFO_DEPTH + 1);
   localparam int TRACK_DEPTH = MEM_RSP_LATENCY + 1;
   localparam int BEATS_W = AXI_LEN_W + 1;
-  localparam int CHAIN_W = 2;
+  localparam int REGION_LSB = AXI_ADDR_W - AXI_REGION_W;
   localparam int BEAT_BYTES = 4;
 
-  localparam logic [3:0] REGION_LUT = 4'h0;
-  localparam logic [3:0] REGION_PULSE = 4'h1;
-  localparam logic [3:0] REGION_TX_CAPTURE = 4'h2;
-  localparam logic [3:0] REGION_OBS_CAPTURE = 4'h3;
+  localparam logic [AXI_REGION_W-1:0] REGION_LUT = 4'h0;
+  localparam logic [AXI_REGION_W-1:0] REGION_PULSE = 4'h1;
+  localparam logic [AXI_REGION_W-1:0] REGION_TX_CAPTURE = 4'h2;
+  localparam logic [AXI_REGION_W-1:0] REGION_OBS_CAPTURE = 4'h3;
 
   typedef enum logic [1:0] {
     UNIT_LUT,
     UNIT_PULSE,
     UNIT_CAPTURE
-  } unit_t;
+  } crb_axi_unit_t;
 
   typedef enum logic [5:0] {
     ST_IDLE  = 6'b000001,
@@ -86,84 +86,84 @@ module crb_axi_mem
     ST_WRITE = 6'b001000,
     ST_READ  = 6'b010000,
     ST_BRESP = 6'b100000
-  } state_t;
+  } crb_axi_state_t;
 
   // one beat on its way to and from a unit
   typedef struct packed {
-    logic               valid;
-    logic [1:0]         resp;
-    unit_t              unit;
-    logic [CHAIN_W-1:0] chain;
-    logic               last;
-  } track_t;
+    logic                   valid;
+    logic [AXI_RESP_W-1:0]  resp;
+    crb_axi_unit_t          unit;
+    logic [CHAIN_IDX_W-1:0] chain;
+    logic                   last;
+  } crb_axi_track_t;
 
   typedef struct packed {
     logic                  valid;
-    logic [1:0]            resp;
+    logic [AXI_RESP_W-1:0] resp;
     logic                  last;
     logic [AXI_DATA_W-1:0] rdata;
-  } beat_t;
+  } crb_axi_beat_t;
 
   typedef struct packed {
-    logic [1:0]            resp;
+    logic [AXI_RESP_W-1:0] resp;
     logic                  last;
     logic [AXI_DATA_W-1:0] rdata;
-  } rsp_entry_t;
+  } crb_axi_rsp_entry_t;
 
-  state_t                         state_r;
-  state_t                         state_nxt;
-  logic                           read_older_r;
-  logic                           write_done_r;
-  logic                           aw_handshake;
-  logic                           ar_handshake;
-  logic                           w_handshake;
-  logic                           b_handshake;
-  logic                           r_handshake;
+  crb_axi_state_t                        state_r;
+  crb_axi_state_t                        state_nxt;
+  logic                                  read_older_r;
+  logic                                  write_done_r;
+  logic                                  aw_handshake;
+  logic                                  ar_handshake;
+  logic                                  w_handshake;
+  logic                                  b_handshake;
+  logic                                  r_handshake;
 
   // burst
-  logic         [   AXI_ID_W-1:0] id_r;
-  logic         [ AXI_ADDR_W-1:0] addr_r;
-  logic         [ AXI_ADDR_W-1:0] addr_nxt;
-  logic         [ AXI_ADDR_W-1:0] wrap_mask_r;
-  logic         [            1:0] burst_r;
-  logic         [    BEATS_W-1:0] beats_left_r;
-  logic                           burst_err_r;
-  logic                           wready_r;
-  logic         [            1:0] write_resp_r;
-  logic                           bvalid_r;
-  logic         [            1:0] bresp_r;
+  logic               [    AXI_ID_W-1:0] id_r;
+  logic               [  AXI_ADDR_W-1:0] addr_r;
+  logic               [  AXI_ADDR_W-1:0] addr_nxt;
+  logic               [  AXI_ADDR_W-1:0] wrap_mask_r;
+  logic               [ AXI_BURST_W-1:0] burst_r;
+  logic               [     BEATS_W-1:0] beats_left_r;
+  logic                                  burst_err_r;
+  logic                                  wready_r;
+  logic               [  AXI_RESP_W-1:0] write_resp_r;
+  logic                                  bvalid_r;
+  logic               [  AXI_RESP_W-1:0] bresp_r;
 
   // beat decode
-  logic         [            3:0] region;
-  unit_t                          dec_unit;
-  logic                           dec_pulse;
-  logic                           dec_capture;
-  logic         [    CHAIN_W-1:0] dec_chain;
-  logic         [ MEM_ADDR_W-1:0] dec_addr;
-  logic                           dec_hit;
-  logic         [            1:0] beat_resp;
-  logic                           issue;
-  logic                           issue_read;
-  logic                           send;
+  logic               [AXI_REGION_W-1:0] region;
+  crb_axi_unit_t                         dec_unit;
+  logic                                  dec_pulse;
+  logic                                  dec_capture;
+  logic               [ CHAIN_IDX_W-1:0] dec_chain;
+  logic               [  MEM_ADDR_W-1:0] dec_addr;
+  logic                                  dec_hit;
+  logic               [  AXI_RESP_W-1:0] beat_resp;
+  logic                                  issue;
+  logic                                  issue_read;
+  logic                                  send;
 
   // unit requests and tracking
-  crb_mem_req_t                   lut_req_r    [    NUM_CHAINS];
-  crb_mem_req_t                   pulse_req_r  [    NUM_CHAINS];
-  crb_cap_req_t                   cap_req_r;
-  track_t                         track_r      [   TRACK_DEPTH];
-  track_t                         track_exit;
-  crb_mem_rsp_t                   unit_rsp;
-  beat_t                          beat_r;
+  crb_mem_req_t                          lut_req_r    [    NUM_CHAINS];
+  crb_mem_req_t                          pulse_req_r  [    NUM_CHAINS];
+  crb_cap_req_t                          cap_req_r;
+  crb_axi_track_t                        track_r      [   TRACK_DEPTH];
+  crb_axi_track_t                        track_exit;
+  crb_mem_rsp_t                          unit_rsp;
+  crb_axi_beat_t                         beat_r;
 
   // read data fifo
-  rsp_entry_t                     fifo_r       [RSP_FIFO_DEPTH];
-  logic         [  RSP_PTR_W-1:0] fifo_wr_r;
-  logic         [  RSP_PTR_W-1:0] fifo_rd_r;
-  logic         [RSP_COUNT_W-1:0] fifo_count_r;
-  logic         [RSP_COUNT_W-1:0] reserved_r;
-  logic                           fifo_push;
-  logic                           fifo_pop;
-  logic                           credit_ok;
+  crb_axi_rsp_entry_t                    fifo_r       [RSP_FIFO_DEPTH];
+  logic               [   RSP_PTR_W-1:0] fifo_wr_r;
+  logic               [   RSP_PTR_W-1:0] fifo_rd_r;
+  logic               [ RSP_COUNT_W-1:0] fifo_count_r;
+  logic               [ RSP_COUNT_W-1:0] reserved_r;
+  logic                                  fifo_push;
+  logic                                  fifo_pop;
+  logic                                  credit_ok;
 
   // handshakes
   assign aw_handshake = (state_r == ST_AW) && i_awvalid;
@@ -277,7 +277,7 @@ module crb_axi_mem
 
   // beat decode
   always_comb begin
-    region = addr_r[19:16];
+    region = addr_r[AXI_ADDR_W-1:REGION_LSB];
     dec_pulse = region == REGION_PULSE;
     dec_capture = (region == REGION_TX_CAPTURE) || (region == REGION_OBS_CAPTURE);
     dec_unit = dec_capture ? UNIT_CAPTURE : (dec_pulse ? UNIT_PULSE : UNIT_LUT);

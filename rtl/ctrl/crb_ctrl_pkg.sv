@@ -4,8 +4,10 @@ package crb_ctrl_pkg;
   localparam int APB_ADDR_W = 16;
   localparam int APB_DATA_W = 32;
   localparam int APB_STRB_W = APB_DATA_W / 8;
+  localparam int APB_PROT_W = 3;
   localparam int REG_OFFSET_W = 12;
   localparam int REG_BLOCK_W = APB_ADDR_W - REG_OFFSET_W;
+  localparam int REG_INDEX_W = 4;
 
   typedef struct packed {
     logic                    valid;
@@ -118,23 +120,29 @@ package crb_ctrl_pkg;
   localparam int AXI_STRB_W = AXI_DATA_W / 8;
   localparam int AXI_ID_W = 4;
   localparam int AXI_LEN_W = 8;
+  localparam int AXI_SIZE_W = 3;
+  localparam int AXI_BURST_W = 2;
+  localparam int AXI_RESP_W = 2;
 
-  localparam logic [1:0] AXI_BURST_FIXED = 2'b00;
-  localparam logic [1:0] AXI_BURST_INCR = 2'b01;
-  localparam logic [1:0] AXI_BURST_WRAP = 2'b10;
-  localparam logic [1:0] AXI_BURST_RESERVED = 2'b11;
+  // unit region in the top address bits
+  localparam int AXI_REGION_W = 4;
 
-  localparam logic [2:0] AXI_SIZE_WORD = 3'd2;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_FIXED = 2'b00;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_INCR = 2'b01;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_WRAP = 2'b10;
+  localparam logic [AXI_BURST_W-1:0] AXI_BURST_RESERVED = 2'b11;
+
+  localparam logic [AXI_SIZE_W-1:0] AXI_SIZE_WORD = 3'd2;
 
   // ordered so that the worse response is the larger value
-  localparam logic [1:0] AXI_RESP_OKAY = 2'b00;
-  localparam logic [1:0] AXI_RESP_SLVERR = 2'b10;
-  localparam logic [1:0] AXI_RESP_DECERR = 2'b11;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_OKAY = 2'b00;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_SLVERR = 2'b10;
+  localparam logic [AXI_RESP_W-1:0] AXI_RESP_DECERR = 2'b11;
 
   // bursts answered with SLVERR on every beat
-  function automatic logic burst_unsupported(input logic [2:0] size, input logic [1:0] burst,
-                                             input logic [1:0] addr_low,
-                                             input logic [AXI_LEN_W-1:0] len);
+  function automatic logic burst_unsupported(
+      input logic [AXI_SIZE_W-1:0] size, input logic [AXI_BURST_W-1:0] burst,
+      input logic [1:0] addr_low, input logic [AXI_LEN_W-1:0] len);
     logic wrap_len_bad;
     wrap_len_bad = !(len inside {8'd1, 8'd3, 8'd7, 8'd15});
     return (size != AXI_SIZE_WORD) || (burst == AXI_BURST_RESERVED) || (addr_low != 2'b00)

@@ -1,5 +1,6 @@
 module crb_regs
   import crb_pkg::*;
+  import crb_adapt_pkg::*;
   import crb_ctrl_pkg::*;
 #(
     parameter int NUM_CHAINS = 4,
@@ -19,17 +20,17 @@ module crb_regs
     input  logic [APB_ADDR_W-1:0] i_paddr,
     input  logic [APB_DATA_W-1:0] i_pwdata,
     input  logic [APB_STRB_W-1:0] i_pstrb,
-    input  logic [           2:0] i_pprot,
+    input  logic [APB_PROT_W-1:0] i_pprot,
     output logic [APB_DATA_W-1:0] o_prdata,
     output logic                  o_pready,
     output logic                  o_pslverr,
     output logic                  o_irq,
 
     // block status
-    input  logic       i_started,
-    input  logic       i_strobe_err,
-    output logic [1:0] o_obs_chain_sel,
-    output logic       o_chain_flush  [NUM_CHAINS],
+    input  logic                   i_started,
+    input  logic                   i_strobe_err,
+    output logic [CHAIN_IDX_W-1:0] o_obs_chain_sel,
+    output logic                   o_chain_flush  [NUM_CHAINS],
 
     // external register blocks
     output crb_reg_cmd_t o_ext_cmd[EXT_BLOCKS],
@@ -115,7 +116,7 @@ module crb_regs
   // global registers
   logic         [ NUM_CHAINS-1:0] chain_reset_r;
   logic                           chain_flush_r       [NUM_CHAINS];
-  logic         [            1:0] obs_chain_sel_r;
+  logic         [CHAIN_IDX_W-1:0] obs_chain_sel_r;
   logic                           strobe_err_in_r;
   logic                           strobe_err_r;
   logic         [ NUM_CHAINS-1:0] irq_enable_chain_r;
@@ -156,8 +157,12 @@ module crb_regs
       busy_r <= 1'b0;
       miss_r <= 1'b0;
       global_cmd_r <= '0;
-      for (int c = 0; c < NUM_CHAINS; c++) chain_cmd_r[c] <= '0;
-      for (int k = 0; k < EXT_BLOCKS; k++) ext_cmd_r[k] <= '0;
+      for (int c = 0; c < NUM_CHAINS; c++) begin
+        chain_cmd_r[c] <= '0;
+      end
+      for (int k = 0; k < EXT_BLOCKS; k++) begin
+        ext_cmd_r[k] <= '0;
+      end
     end else begin
       if (start) begin
         busy_r <= 1'b1;
@@ -403,8 +408,12 @@ module crb_regs
   always_comb begin
     responders[0] = global_rsp_r.valid;
     responders[1] = miss_rsp_r;
-    for (int c = 0; c < NUM_CHAINS; c++) responders[c+2] = chain_rsp[c].valid;
-    for (int k = 0; k < EXT_BLOCKS; k++) responders[NUM_CHAINS+2+k] = ext_rsp[k].valid;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      responders[c+2] = chain_rsp[c].valid;
+    end
+    for (int k = 0; k < EXT_BLOCKS; k++) begin
+      responders[NUM_CHAINS+2+k] = ext_rsp[k].valid;
+    end
   end
 
   a_apb_enable_selected :

@@ -67,7 +67,9 @@ module crb_regs_chain
   localparam logic signed [OC_COEF_W-1:0] OC_COEF_UNITY = 16'h4000;
 
   // underflow bits of carriers that exist
-  localparam logic [CHAIN_IRQ_W-1:0] IRQ_IMPLEMENTED = {8'hff, 4'((1 << NUM_CARRIERS) - 1)};
+  localparam logic [CHAIN_IRQ_W-1:0] IRQ_IMPLEMENTED = {
+    {(CHAIN_IRQ_W - IRQ_DAC_DROP) {1'b1}}, IRQ_DAC_DROP'((1 << NUM_CARRIERS) - 1)
+  };
 
   // configuration
   logic                                 dpd_bypass_r;

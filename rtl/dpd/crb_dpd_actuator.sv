@@ -44,55 +44,55 @@ module crb_dpd_actuator
   typedef struct packed {
     crb_pair_t sample;
     logic [LANES-1:0][ENTRY_W-1:0] index;
-  } history_t;
+  } crb_dpd_history_t;
 
   typedef struct packed {
     logic                write;
     logic                err;
     logic [BRANCH_W-1:0] branch;
-  } request_t;
+  } crb_dpd_request_t;
 
   // beat pipeline
-  crb_dpd_mark_t                    mark_r         [1:OUTPUT_STAGE-1];
-  crb_pair_t                        sample_r       [  1:DECIDE_STAGE];
-  crb_lut_index_t                   index          [           LANES];
-  history_t                         history_r      [   HISTORY_BEATS];
-  crb_iq_t                          window_sample  [  WINDOW_SAMPLES];
-  crb_lut_index_t                   window_index   [  WINDOW_SAMPLES];
-  crb_pair_t                        bypass_r       [    BYPASS_DELAY];
-  crb_stream_t                      stream_r;
-  crb_event_t                       sat_r;
+  crb_dpd_mark_t                     mark_r         [1:OUTPUT_STAGE-1];
+  crb_pair_t                         sample_r       [  1:DECIDE_STAGE];
+  crb_lut_index_t                    index          [           LANES];
+  crb_dpd_history_t                  history_r      [   HISTORY_BEATS];
+  crb_iq_t                           window_sample  [  WINDOW_SAMPLES];
+  crb_lut_index_t                    window_index   [  WINDOW_SAMPLES];
+  crb_pair_t                         bypass_r       [    BYPASS_DELAY];
+  crb_stream_t                       stream_r;
+  crb_event_t                        sat_r;
 
   // swap control
-  logic                             pending_r;
-  logic                             swap_decide;
-  logic                             swap_r;
-  logic                             done_r;
-  logic                             bank_r;
-  logic                             branch_bank    [    NUM_BRANCHES];
+  logic                              pending_r;
+  logic                              swap_decide;
+  logic                              swap_r;
+  logic                              done_r;
+  logic                              bank_r;
+  logic                              branch_bank    [    NUM_BRANCHES];
 
   // memory access
-  logic                             request_valid_r[  REQUEST_STAGES];
-  request_t                         request_r      [  REQUEST_STAGES];
-  crb_mem_rsp_t                     response_r;
-  crb_lut_access_t                  access         [    NUM_BRANCHES];
-  logic            [MEM_DATA_W-1:0] access_rdata   [    NUM_BRANCHES];
-  logic            [LUT_ADDR_W-1:0] entry_r;
-  logic            [MEM_DATA_W-1:0] wdata_r;
-  request_t                         last_request;
-  logic            [MEM_DATA_W-1:0] read_word;
+  logic                              request_valid_r[  REQUEST_STAGES];
+  crb_dpd_request_t                  request_r      [  REQUEST_STAGES];
+  crb_mem_rsp_t                      response_r;
+  crb_lut_access_t                   access         [    NUM_BRANCHES];
+  logic             [MEM_DATA_W-1:0] access_rdata   [    NUM_BRANCHES];
+  logic             [LUT_ADDR_W-1:0] entry_r;
+  logic             [MEM_DATA_W-1:0] wdata_r;
+  crb_dpd_request_t                  last_request;
+  logic             [MEM_DATA_W-1:0] read_word;
 
   // engine writes
-  logic                             engine_valid_r;
-  logic            [LUT_ADDR_W-1:0] engine_entry_r;
-  logic            [MEM_DATA_W-1:0] engine_data_r  [    NUM_BRANCHES];
-  logic                             unused_lut_wr;
+  logic                              engine_valid_r;
+  logic             [LUT_ADDR_W-1:0] engine_entry_r;
+  logic             [MEM_DATA_W-1:0] engine_data_r  [    NUM_BRANCHES];
+  logic                              unused_lut_wr;
 
   // sums
-  crb_dpd_term_t                    branch_term    [    NUM_BRANCHES] [       LANES];
-  crb_dpd_term_t                    lane_term      [           LANES] [NUM_BRANCHES];
-  crb_iq_t                          sum_sample     [           LANES];
-  logic                             sum_sat        [           LANES];
+  crb_dpd_term_t                     branch_term    [    NUM_BRANCHES] [       LANES];
+  crb_dpd_term_t                     lane_term      [           LANES] [NUM_BRANCHES];
+  crb_iq_t                           sum_sample     [           LANES];
+  logic                              sum_sat        [           LANES];
 
   // markers
   always_ff @(posedge i_clk) begin

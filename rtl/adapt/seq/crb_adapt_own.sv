@@ -61,9 +61,13 @@ module crb_adapt_own
   // began in between must not take it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      for (int b = 0; b < NUM_BRANCHES; b++) tap_r[b] <= '0;
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        tap_r[b] <= '0;
+      end
     end else if (i_tap_load && o_held) begin
-      for (int b = 0; b < NUM_BRANCHES; b++) tap_r[b] <= i_tap[b];
+      for (int b = 0; b < NUM_BRANCHES; b++) begin
+        tap_r[b] <= i_tap[b];
+      end
     end
   end
 
@@ -86,7 +90,9 @@ module crb_adapt_own
 
   always_comb begin
     tap_changed = 1'b0;
-    for (int b = 0; b < NUM_BRANCHES; b++) tap_changed |= tap_r[b] != tap_past_r[b];
+    for (int b = 0; b < NUM_BRANCHES; b++) begin
+      tap_changed |= tap_r[b] != tap_past_r[b];
+    end
   end
 
   // verilog_format: off

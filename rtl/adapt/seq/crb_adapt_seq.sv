@@ -494,7 +494,9 @@ module crb_adapt_seq
       if (cap_start_nxt) begin
         fit_cfg_r.basis <= i_basis;
         fit_cfg_r.tap   <= '0;
-        for (int b = 0; b < NUM_BRANCHES; b++) fit_cfg_r.tap[b] <= i_tap[b];
+        for (int b = 0; b < NUM_BRANCHES; b++) begin
+          fit_cfg_r.tap[b] <= i_tap[b];
+        end
         cap_cfg_r.obs_delay <= i_cfg.obs_delay;
         cap_cfg_r.holdoff <= '0;
         cap_cfg_r.lead_in <= '0;
@@ -541,7 +543,9 @@ module crb_adapt_seq
     o_solver_cfg   = solver_cfg_r;
     o_synth_start  = synth_start_r;
     o_synth_abort  = abort;
-    for (int j = 0; j < BASIS_MAX; j++) o_used[j] = fit_cfg_r.basis[j].used;
+    for (int j = 0; j < BASIS_MAX; j++) begin
+      o_used[j] = fit_cfg_r.basis[j].used;
+    end
     o_swap_req = swap_req_r;
     o_tap_load = tap_load_r;
     o_obs_drive = drive;

@@ -116,7 +116,7 @@ module crb_regs_adapt
 
   // access decode
   crb_adapt_reg_t kind;
-  logic [3:0] index;
+  logic [REG_INDEX_W-1:0] index;
   logic [CHAIN_IDX_W-1:0] chain_index;
   logic [APB_DATA_W-1:0] value;
   logic [APB_DATA_W-1:0] current;
@@ -154,7 +154,7 @@ module crb_regs_adapt
         5'h11:   kind = AREG_LEAD_IN_TIMEOUT;
         5'h14, 5'h15, 5'h16, 5'h17, 5'h18: begin
           kind  = AREG_SOLVER;
-          index = 4'(i_cmd.offset[6:2] - 5'h14);
+          index = REG_INDEX_W'(i_cmd.offset[6:2] - 5'h14);
         end
         default: kind = AREG_NONE;
       endcase
