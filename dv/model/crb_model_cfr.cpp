@@ -172,6 +172,9 @@ void CfrStageModel::allocate(const Peak &peak) {
     pulse.first_play = now_ + 1;
     pulse.last_play = now_ + 64 + peak.lane;
     pulse.bank = bank_;
+    // the output is formed about ten clocks after the generator reads a tap, and the old bank takes
+    // writes again once the drain ends, so the pulse keeps the taps it was allocated with
+    pulse.taps = memory_[bank_ ? 1 : 0];
     pulse.a_i = peak.a_i;
     pulse.a_q = peak.a_q;
     pulse.on_sample = peak.on_sample;
@@ -201,7 +204,7 @@ Beat CfrStageModel::output(long long clock) {
       for (const Pulse &pulse : pulses_) {
         const long long tap = n - pulse.centre + 64;
         if (tap < 0 || tap >= kTaps) continue;
-        const Iq p = unpack_iq(memory_[pulse.bank][tap]);
+        const Iq p = unpack_iq(pulse.taps[tap]);
         sum_i += pulse.a_i * p.i - pulse.a_q * p.q;
         sum_q += pulse.a_i * p.q + pulse.a_q * p.i;
       }
@@ -236,12 +239,12 @@ void CfrStageModel::set_bound(long long clock) {
       if (state.bypass || tap < 0 || tap >= kTaps) continue;
       const double excess = std::hypot(double(pulse.a_i), double(pulse.a_q)) * lsb;
       if (pulse.on_sample && n == pulse.centre) {
-        const Iq unit = unpack_iq(memory_[pulse.bank][64]);
+        const Iq unit = unpack_iq(pulse.taps[64]);
         peak_point = true;
         own_residue = excess * std::hypot(unit.i * lsb - 1.0, unit.q * lsb);
         continue;
       }
-      const Iq p = unpack_iq(memory_[pulse.bank][tap]);
+      const Iq p = unpack_iq(pulse.taps[tap]);
       regrowth += excess * std::hypot(double(p.i), double(p.q)) * lsb;
     }
 

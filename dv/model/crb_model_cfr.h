@@ -89,6 +89,7 @@ private:
     int64_t a_i = 0;
     int64_t a_q = 0;
     bool on_sample = false;
+    std::array<uint32_t, kTaps> taps{};
   };
 
   struct Window {
