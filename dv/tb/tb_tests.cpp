@@ -686,16 +686,21 @@ TestRegistrar underflow("underflow", 300000, [](Env &env) {
   env.check(count > 0, "the pauses caused no underflow");
 });
 
+// Random gaps next to a pause lengthen it without bound, so the jitter runs alone first and the
+// pauses then come with few gaps: a 12-clock pause and eight more silent clocks still fit the FIFO
 TestRegistrar jitter_no_underflow("jitter_no_underflow", 300000, [](Env &env) {
   datapath(env, {{{15.0, 0x4000}, {-40.0, 0x3000}}}, 200, 0.6);
+  for (int c = 0; c < CHAINS; c++)
+    for (int k = 0; k < CARRIERS; k++) env.source[c][k].valid_prob = 0.6;
+  env.run(6000);
   for (int c = 0; c < CHAINS; c++) {
     for (int k = 0; k < CARRIERS; k++) {
-      env.source[c][k].valid_prob = 0.6;
+      env.source[c][k].valid_prob = 0.95;
       env.source[c][k].pause_every = 500 + 37 * k;
       env.source[c][k].pause_length = 12;
     }
   }
-  env.run(12000);
+  env.run(6000);
   for (int c = 0; c < CHAINS; c++)
     for (int k = 0; k < CARRIERS; k++) {
       uint32_t count = 1;
