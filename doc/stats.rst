@@ -631,7 +631,7 @@ response carries data, that the settings stay in range, that no stage drops
 more peaks than it detects in one clock, that a window loads exactly 2 x
 LENGTH samples, that a window ends only after the previous one has loaded, and
 that the window stops at its last beat. In the protection unit they check the
-register responses, that an alarm falls only at a clearing write and never
+register responses, that an alarm falls only at a clearing write or a full reset and never
 belongs to a chain that is not built, that the window count stays below B, that
 a trip comes only from a decision, and that the window sums stay at or below
 W x 2^31. The counters assert that they never wrap and hold at 0xFFFFFFFF.

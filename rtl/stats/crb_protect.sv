@@ -237,7 +237,7 @@ module crb_protect
 
   a_alarm_falls_on_clear :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (($past(alarm_r) & ~alarm_r) & ~$past(alarm_clear)) == '0)
+    $past(i_rst_n) |-> (($past(alarm_r) & ~alarm_r) & ~$past(alarm_clear)) == '0)
   else $error("crb_protect: alarm fell without a clearing write");
 
   a_alarm_implemented :
