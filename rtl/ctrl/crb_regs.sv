@@ -425,6 +425,10 @@ module crb_regs
     i_psel && !i_penable |=> i_psel && i_penable)
   else $error("crb_regs: setup phase not followed by an access phase");
 
+  a_apb_access_after_setup :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_penable) |-> $past(i_psel))
+  else $error("crb_regs: access phase without a setup phase");
+
   a_apb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_psel && i_penable && !o_pready |=> i_psel && i_penable && $stable(
