@@ -110,7 +110,7 @@ $(BUILD)/summary_$(TOP).txt: $(NETLISTS) $(REPORTS) $(SYN_DIR)/summary.py $(SYN_
 
 # netlists of the units of the listed modules and of every unit below them
 NETLIST_MODULES ?=
-NETLIST_UNITS := $(foreach module,$(NETLIST_MODULES),$(filter $(module)__%,$(HIER_UNITS)))
+NETLIST_UNITS := $(foreach module,$(NETLIST_MODULES),$(filter $(module) $(module)__%,$(HIER_UNITS)))
 
 .PHONY: netlists
 netlists: $(foreach unit,$(NETLIST_UNITS),$(BUILD)/$(unit)/netlist.v $(foreach below,$(HIER_BELOW_$(unit)),$(BUILD)/$(below)/netlist.v))

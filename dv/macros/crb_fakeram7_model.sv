@@ -15,6 +15,24 @@ module crb_fakeram7_model #(
 
   logic [BITS-1:0] mem[WORDS];
 
+`ifdef CRB_MACRO_X
+  // four-state runs from X: the words start at X, every undefined read gives X, and an
+  // access whose enable or address is unknown spoils every word it could have written
+  always_ff @(posedge clk) begin
+    if (ce_in !== 1'b0 && we_in !== 1'b0) begin
+      if (!$isunknown(addr_in)) begin
+        mem[addr_in] <= ce_in === 1'b1 && we_in === 1'b1 ? wd_in : 'x;
+      end else begin
+        for (int w = 0; w < WORDS; w++) mem[w] <= 'x;
+      end
+      rd_out <= 'x;
+    end else if (ce_in === 1'b1) begin
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+`else
   // two-state simulation has no X, so an undefined read returns fresh random bits
   function automatic logic [BITS-1:0] undefined_word();
     logic [CHUNKS*32-1:0] bits;
@@ -39,5 +57,6 @@ module crb_fakeram7_model #(
       rd_out <= undefined_word();
     end
   end
+`endif
 
 endmodule

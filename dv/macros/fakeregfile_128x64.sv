@@ -16,6 +16,29 @@ module fakeregfile_128x64 (
   logic [BITS-1:0] mem       [WORDS];
   logic            write_hit;
 
+`ifdef CRB_MACRO_X
+  // four-state runs from X: the words start at X, every undefined read gives X, and a write
+  // whose enable or address is unknown spoils the masked bits of every word it could reach
+  always_ff @(posedge wclk) begin
+    if (wen_in === 1'b1 && !$isunknown(waddr_in)) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end else if (wen_in !== 1'b0 && !$isunknown(waddr_in)) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | ({BITS{1'bx}} & wmask_in);
+    end else if (wen_in !== 1'b0) begin
+      for (int w = 0; w < WORDS; w++) mem[w] <= (mem[w] & ~wmask_in) | ({BITS{1'bx}} & wmask_in);
+    end
+  end
+
+  assign write_hit = wen_in && (waddr_in == raddr_in);
+
+  always_ff @(posedge rclk) begin
+    if (ren_in === 1'b1 && write_hit === 1'b0) begin
+      rdata_out <= mem[raddr_in];
+    end else begin
+      rdata_out <= 'x;
+    end
+  end
+`else
   function automatic logic [BITS-1:0] undefined_word();
     return {$urandom, $urandom};
   endfunction
@@ -41,5 +64,6 @@ module fakeregfile_128x64 (
       rdata_out <= undefined_word();
     end
   end
+`endif
 
 endmodule
