@@ -1681,10 +1681,10 @@ two top-level builds, ``tb-test-macros`` is a test group of its own and the
 five unit suites share one group. A whole ``.ci/run`` with the macro builds
 was not timed.
 
-Gate-level simulation from X
-----------------------------
+Gate-level simulation
+---------------------
 
-``make gls`` checks that the synthesized netlists of seven units need no initial value. It simulates ``crb_timing``, ``crb_dac_port``, ``crb_axi_mem``, ``crb_adapt_seq``, ``crb_regs_adapt``, ``crb_protect`` and ``crb_out_cond`` at the shipped sizes with the ASAP7 standard-cell models in Icarus Verilog 13 and compares every output with the RTL in every clock. None of the seven holds a memory macro. The target synthesizes only these units and the units below them with the rules of ``make synth``, and a parent's netlist is simulated with the netlists of its child units linked in, as ``make pnr`` lays them out.
+``make gls`` runs the synthesized netlists in three ways: seven unit netlists from X against their RTL, the reduced top under the top-level harness, and the reduced top from X through reset. The unit runs check that the netlists of seven units need no initial value. They simulate ``crb_timing``, ``crb_dac_port``, ``crb_axi_mem``, ``crb_adapt_seq``, ``crb_regs_adapt``, ``crb_protect`` and ``crb_out_cond`` at the shipped sizes with the ASAP7 standard-cell models in Icarus Verilog 13 and compares every output with the RTL in every clock. None of the seven holds a memory macro. The target synthesizes only these units and the units below them with the rules of ``make synth``, and a parent's netlist is simulated with the netlists of its child units linked in, as ``make pnr`` lays them out.
 
 The flip-flops of the cell models are UDPs without an initial value, so every register of the netlist starts at X. The models are used as they are and their specify blocks are not enabled, so the simulation has zero delay and checks function only.
 
@@ -1791,10 +1791,83 @@ Outputs after reset
 
 Two units had outputs that depended on initial values. ``crb_axi_mem`` drove ``o_rdata``, ``o_rresp`` and ``o_rlast`` straight from read-data FIFO entries that have no reset, so the netlist showed X there while ``o_rvalid`` was low until each of the eight entries had been written once. The three outputs are now zero while ``o_rvalid`` is low, as the interface chapter specifies. ``crb_adapt_seq`` kept its iteration copies (the capture, fit, alignment and solver settings and ``v_peak``) in registers without reset, so ``o_cap_cfg``, ``o_fit_cfg``, ``o_used``, ``o_align_cfg``, ``o_v_peak`` and ``o_solver_cfg`` were X until the first capture, alignment and solver starts loaded them. These copies and the holdoff, lead-in and time-out copies are now reset to zero.
 
+Reduced top under the top-level harness
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gls-top`` (part of ``make gls``) synthesizes the reduced top with the rules of ``make synth`` (``TOP_PARAMS`` of the reduced build, in a synthesis folder of its own) and runs tests of the top-level suite on the linked unit netlists, with the C++ harness and the reference model unchanged. Every DAC beat, every carrier ``tready``, every APB and AXI answer, ``o_irq`` and ``o_obs_chain_sel`` are compared with the model in every clock, as in the RTL suite. The netlist has 2,709,095 standard cells and 73 macros (36 fakeram7_256x32, 21 fakeregfile_128x64, 16 fakeram7_2048x39) in 54 unit netlists. The macros run on the models of ``dv/macros``.
+
+Verilator does not read the primitives of the ASAP7 cell models, so Yosys builds a behavioural model of every cell from the function of its Liberty description (the RVT libraries of the slow corner, which synthesis maps to) at run time into the build folder. A single Verilator run of the whole netlist needs more memory than the machine has (its first pass passed 10 GB within 90 s), so every unit of 2,000 cells or more is verilated alone into a library (``--lib-create``), the units below it first, and ``crb_gls_top`` links them and gives the harness the unpacked-array ports of the RTL top. Verilator cannot resolve module names that contain a double underscore, so the unit copies in the build folder are named with one (``crb_dpd_mag_fb09b8c387``). The flip-flops start from random values (``--x-initial unique``), as in the RTL suite, and the simulation is two-state with zero delay.
+
+.. list-table:: Reduced top netlist under the harness (make gls-top)
+   :header-rows: 1
+   :widths: 22 44 12 11 11
+
+   * - Test, seed 1
+     - What it carries through the netlist
+     - Clocks
+     - Wall time
+     - Result
+   * - ``smoke_changes``
+     - carriers through the upconverter, the three CFR stages, the actuator and the conditioner, with LUT swaps, plan changes and TDD transitions (107,414 DAC beats)
+     - 53,715
+     - 520 s
+     - pass
+   * - ``lut_swap``
+     - identity and nonlinear tables with new branch delays swapped under traffic
+     - 48,231
+     - 362 s
+     - pass
+   * - ``cfr_active``
+     - CFR thresholds under the signal peaks, with counters and the drop log
+     - 37,455
+     - 258 s
+     - pass
+   * - ``capture_checks``
+     - single-mode adaptation iterations from capture to swap, each check rejected for its own reason, and clean captures that are solved, synthesized and swapped in
+     - 275,165
+     - 2,866 s
+     - pass
+
+The netlist runs at 96 to 145 clocks per second with about 58 MB of memory. Synthesis of the 41 units that the shipped design does not share took 40 min with three runs at a time, and the 34 unit libraries about 56 min with three at a time (peak 7.4 GB together, 2.6 GB for the largest, ``crb_duc_carrier``). The top and the harness build in about 3 min. These figures were taken at a load average of 18 to 20 on the shared machine. The four tests ran from libraries built with ``verilator --build``, whose C++ sits in one file per unit. The committed rule compiles each library with the unit's own generated makefile instead, which was tried on one unit (``crb_dpd_mag``) only.
+
+Reduced top from X
+~~~~~~~~~~~~~~~~~~
+
+``make gls-top-x`` (part of ``make gls``) starts the synthesized netlist of the reduced top (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches, the adaptation engine at full size) in Icarus Verilog 13 with every flip-flop and every macro word at X. The macro models of ``dv/macros`` are compiled with ``CRB_MACRO_X``, under which every word starts at X, a read that the Liberty view leaves undefined returns X, and a write with an unknown enable or address spoils every word it could reach. The stimulus module ``crb_gls_dfe_top_stim`` holds ``i_rst_n`` low for four clocks and, from the first clock after the reset, makes four APB reads back to back (CRB_ID, CRB_CONFIG, CRB_CH_CTRL of chain 0 and a misaligned address), one AXI read of the unmapped address 0x40000, and holds a valid beat on every carrier port. It checks the values that the interface chapter gives for these accesses and, in every clock from the first reset edge, that every control output is known: carrier and observation ``tready``, DAC ``tvalid``, ``o_pready``, ``o_pslverr``, the AXI ``ready``, ``valid`` and response outputs, ``o_obs_chain_sel`` and ``o_irq``. Before the first clock edge every registered output must still be X, which shows that no initial value is applied. The same checks run first on the RTL in Verilator.
+
+Icarus needs about 9 KB of memory per cell to compile a netlist, so the whole netlist (2,709,095 standard cells, 178,907 flip-flops and 73 macros) needs about 25 GB and does not compile in the 9 GB that the run allows. It is simulated in three runs instead. Each run replaces the units it leaves out with stubs whose outputs are X, so a stub can only make a check fail. The second chain is the same netlist as the first and is left out of every run.
+
+.. list-table:: Reduced top from X (make gls-top-x)
+   :header-rows: 1
+   :widths: 14 18 34 17 17
+
+   * - Run
+     - Cells simulated
+     - Left out as X stubs
+     - Compile time and peak memory
+     - Result
+   * - transmit
+     - 740,711
+     - ``crb_corr_accum``, ``crb_align``, ``crb_solver``, ``crb_lut_synth``, chain 1
+     - 107 s, 6.8 GB
+     - 10 of 10 checks pass
+   * - engine
+     - 703,577
+     - both chains, ``crb_corr_accum``
+     - 87 s, 6.4 GB
+     - 8 pass, 2 not applicable (the carrier and DAC checks of stubbed chains)
+   * - accumulator
+     - 868,360
+     - both chains, ``crb_align``, ``crb_solver``, ``crb_lut_synth``, ``crb_stats``, ``crb_protect``
+     - 111 s, 7.5 GB
+     - 8 pass, 2 not applicable
+
+Every control output was known from the first reset edge on, and every read returned the value that the interface chapter gives (0x43524244, 0x00032322, 0x00000001, PSLVERR, and DECERR eight clocks after the AXI handshake). ``o_dac_tvalid`` and ``o_obs_tready`` rise one clock after the reset ends. Each run simulates 40 clocks in about 100 s, most of it spent loading the design. A stub netlist whose outputs are X fails every check. The runs together took 13 min 22 s with a peak of 7.5 GB.
+
 Not run
 ~~~~~~~
 
-Simulation with delays (SDF), the units that hold memory macros, and the other units of the design. ``crb_protect`` and ``crb_out_cond`` run 3,000 clocks only, because Icarus takes 0.1 to 0.5 s per clock on each of them on this machine, depending on its load.
+Simulation with delays (SDF). The reduced top under the harness runs four tests of about 80 on one seed each, two-state. From X, the reduced top is never simulated whole: no run holds both chains, the second chain is simulated in none, and units in different runs never meet. The X runs cover reset and 40 clocks of reads only, with no APB write, no accepted carrier beat, no strobe and no observation traffic. The shipped top is not simulated at gate level. ``crb_protect`` and ``crb_out_cond`` run 3,000 clocks only in the unit runs, because Icarus takes 0.1 to 0.5 s per clock on each of them on this machine, depending on its load.
 
 Results
 -------

@@ -55,7 +55,7 @@ With `-k` one failing target does not hide the others. `coverage` reads the data
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from the data that `make test` leaves, with the exclusions of `dv/coverage/exclusions.txt`; fails under 90 %, on missing data, or on a cover point that is neither reached nor listed as a known issue |
 | `make synth` | outside CI: bottom-up synthesis of the shipped design for ASAP7 with the OpenROAD flow scripts, every unique module mapped once, timed before placement at the slow and fast corners |
 | `make pnr` | outside CI: the OpenROAD flow on every unit of at most 60,000 standard cells with the units below it, from their synthesis netlists, to routing and post-route timing at the slow and fast corners; fails on any unit in scope that is not routed clean with positive slack, and lists the larger units |
-| `make gls` | outside CI: the synthesized netlists of seven units in Icarus Verilog with the ASAP7 cell models, every flip-flop starting at X, against vectors recorded from their RTL |
+| `make gls` | outside CI: the synthesized netlists of seven units in Icarus Verilog with the ASAP7 cell models, every flip-flop starting at X, against vectors recorded from their RTL; the reduced top's netlist under the top-level harness in Verilator (`make gls-top`, about two hours); and the reduced top's netlist from X through reset in Icarus (`make gls-top-x`) |
 
 Tools: Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys with yices and bitwuzla, eqy, g++, ccache and Python 3 with NumPy; `make synth` and `make pnr` also need the OpenROAD flow scripts in `FLOW_HOME`, and `make gls` needs Icarus Verilog. Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches, the adaptation engine at full size); lint, elaboration, the smoke tests, the throughput runs, the closed-loop runs and the crest-factor run use the shipped sizes.
 
@@ -82,6 +82,8 @@ Measured on this repository's own testbenches. Each figure names the make target
 | deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 66 rows: 63 killed by their tests, 2 proved equivalent with eqy, 1 waived with its reason | `make mutants` |
 | line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 98.9 % lines (5,125 of 5,184), 98.0 % branches (1,838 of 1,875); 66 of 66 cover points | `make coverage` |
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
+| the reduced top's synthesized netlist (2,709,095 cells, 73 macros) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
+| the reduced top's netlist from X in Icarus through reset, then APB reads, an AXI read and carrier beats | every control output known after reset | every control output known and every answer as specified, in three runs of 0.70 to 0.87 million cells, because the whole netlist needs about 25 GB to compile; the second chain is in no run | `make gls-top-x` |
 | setup slack before placement, whole shipped design, slow corner | positive | at least 409.6 ps in every unit; 6,856,099 cells and 337 macros over 54 units | `make synth` |
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis; after layout the same kind of path has +20.6 ps (`crb_cfr_mem_port`) and +20.2 ps (`crb_cfr_cancel`), and the pulse generators' macro paths were not routed | `make synth`, `make pnr` |
 | layout of every unit of at most 60,000 cells with the units below it (39 units): routed, DRC, setup and hold slack after routing at WC and BC | every unit in scope routed, no violation, positive slack | 12 of 39 routed with no router violation and positive slack at both corners, among them the CFR cancellation unit with its delay-line macro (worst hold +14.1 ps at BC); the two single-macro RAM wrappers failed in clock-tree synthesis on hold repair, 3 units were stopped and 22 not started; the 13 larger units are not laid out on this machine and are listed with their cell counts in `syn/README.md`, **failing** | `make pnr` |
