@@ -14,6 +14,10 @@ export PLACE_DENSITY = 0.5
 export GPL_TIMING_DRIVEN = 0
 export GPL_ROUTABILITY_DRIVEN = 0
 
+# pins one track apart, because crb_adapt_seq has more pins (3,223) than two-track spacing fits on the
+# perimeter of its core at this utilization (2,588)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+
 # repair hold past zero, because the repair sees estimated parasitics and routing took up to 11 ps off
 # the hold slack of input to macro pin paths at BC
 export HOLD_SLACK_MARGIN = 25

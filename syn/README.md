@@ -88,6 +88,8 @@ Every unit is run from the same `pnr_config.mk` and `pnr.sdc`. The config includ
 | `CORE_UTILIZATION` | 15 % | the tallest macro (`fakeram7_256x32`, 8.36 x 42 um) and its halo must fit the core of the smallest unit that holds one |
 | `CORE_ASPECT_RATIO`, `CORE_MARGIN` | 1, 2 um | |
 | `PLACE_DENSITY` | 0.5 | |
+| `GPL_TIMING_DRIVEN`, `GPL_ROUTABILITY_DRIVEN` | 0, 0 | every unit in scope has over 400 ps of setup slack before placement, and at 15 % utilization routing sees no congestion, so these passes of global placement only cost run time |
+| `PLACE_PINS_ARGS` | `-min_distance 1 -min_distance_in_tracks` | `crb_adapt_seq` has 3,223 pins, and its core perimeter at this utilization has 2,588 positions at the default spacing of two tracks |
 | `HOLD_SLACK_MARGIN` | 25 ps | hold is repaired against estimated parasitics, and after detailed routing the BC hold slack of input to macro pin paths fell by up to 11 ps (10 ps before) |
 | `SETUP_SLACK_MARGIN` | 0 | |
 
@@ -128,7 +130,71 @@ A finished unit is not run again while its inputs are unchanged, and a failed or
 
 ### Layout results
 
-Measured with the rules of `make pnr`, one unit per make invocation and two at a time, on the netlists of the `make synth` run described in the verification chapter (revision `f7adb87` with `crb_cfr_cancel` made a unit). Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair, without fill and tap cells. Run time is the wall-clock time of one flow run with two threads on the shared 8-core machine, at a load average between 7 and 25, with two layout runs at a time. Units marked * were run with a hold margin of 10 ps, before it was raised to 25 ps, so a new `make pnr` runs them again. For the three routed units marked *, the report step was run by hand with the command of its rule.
+The last run was made with the rules of `make pnr` on revision `babb317` (the layout scripts as committed there, the RTL of `90c21f1`), from the unit netlists of that revision, made with the synthesis rules of `make synth`. Its 54 units are the same units, by name and so by content, as those of the RTL at the time of writing, whose later changes are in assertions, names and formatting only. Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair and without fill and tap cells, for routed units, and the synthesis count otherwise. Run time is the wall-clock time of one flow run with two threads, and peak memory is that of its largest step. The machine has 8 cores and 23 GB and was shared with a gate-level build and simulation of the reduced top, with test builds and, from 09:13, with `.ci/run`, at load averages of 15 to 26.
+
+The runs were started largest first, five to seven at a time, with a deadline of 09:55 for the first seven and 10:10 for later ones. None of the large units reached the end of detailed routing. At 09:05 the kernel killed the detailed route of `crb_dpd_branch` for memory, when four detailed routes of 3.5 to 7.3 GB ran together. The detailed route of a unit of 16,000 to 23,000 cells took 7 to 9.3 GB, most likely because at 15 % utilization the core, and with it the routing and power grids, is large. To keep the two routes that were furthest on, two units were stopped at the start of detailed route, and three that were still in clock tree synthesis or global route were stopped at 09:00. The two routes that were kept could not finish before their deadline and were stopped at 09:31. The remaining units were then started smallest first, to lay out as many as possible before 10:10. `crb_adapt_seq` failed in pin placement (3,223 pins against 2,588 positions at two-track spacing), so `PLACE_PINS_ARGS` now places pins one track apart. It was run again with that setting, as were the units started after 09:53. Units started before it ran without the setting, so a new `make pnr` runs them again.
+
+| unit | cells | macros | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) | peak memory (MB) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| crb_regs | 51,224 | 0 | stopped by hand at 09:00 in global route, to free memory and CPU for the runs further on; clock tree synthesis and its timing repair had completed | | no | | | | | | 109.8 | |
+| crb_stats | 44,126 | 0 | stopped by hand at 09:00 in clock tree timing repair, setup WNS -319 ps (from -845 ps) on 2,824 counter flip-flops after clock tree synthesis | | no | | | | | | 109.8 | |
+| crb_cfr_peak_detect | 35,178 | 0 | stopped by hand at 09:07 at the start of detailed route, so that the two detailed routes further on keep their memory | | no | | | | | | 115.2 | |
+| crb_protect_chain | 23,310 | 0 | stopped by hand at 09:31 in detailed route (0th iteration 80 % done with 2,067 violations, 9.3 GB), because it could not finish before its deadline of 09:55 and its memory was needed | | no | | | | | | 98.7 | |
+| crb_capture | 19,578 | 16 | stopped by hand at 09:00 after clock tree synthesis, which left -96 ps of hold at a capture buffer macro pin after repair | | no | | | | | | 108.2 | |
+| crb_solver_newton | 17,204 | 0 | stopped by hand at 09:31 in detailed route (1st optimization iteration 50 % done with 1,625 violations, 7.2 GB), because it could not finish before its deadline of 09:55 and its memory was needed | | no | | | | | | 97.2 | |
+| crb_dpd_branch | 16,303 | 4 | killed by the kernel for memory at 09:05 in detailed route (7.3 GB, first optimization iteration, 2,493 violations after the initial route) | | no | | | | | | 114.7 | |
+| crb_align_corr_lane | 16,252 | 0 | stopped by hand at 09:07 at the start of detailed route, so that the two detailed routes further on keep their memory | | no | | | | | | 46.1 | |
+| crb_cfr_pulse_gen | 16,024 | 1 | not started | | | | | | | | | |
+| crb_oc_farrow | 15,482 | 0 | not started | | | | | | | | | |
+| crb_align_farrow | 15,072 | 0 | not started | | | | | | | | | |
+| crb_regs_adapt | 14,578 | 0 | not started | | | | | | | | | |
+| crb_regs_chain | 12,455 | 0 | not started | | | | | | | | | |
+| crb_oc_correct | 11,475 | 0 | not started | | | | | | | | | |
+| crb_accum_lane | 8,820 | 0 | not started | | | | | | | | | |
+| crb_cfr_cancel (without its pulse generators) | 7,561 | 1 | not started | | | | | | | | | |
+| crb_cfr_cancel (without its pulse generators) | 7,561 | 1 | not started | | | | | | | | | |
+| crb_cfr_cancel (without its pulse generators) | 7,561 | 1 | not started | | | | | | | | | |
+| crb_stats_power | 7,187 | 0 | not started | | | | | | | | | |
+| crb_accum_basis_value | 6,867 | 0 | not started | | | | | | | | | |
+| crb_solver_fmul | 5,922 | 0 | not started | | | | | | | | | |
+| crb_solver_umul | 5,453 | 0 | stopped at the deadline of 10:10, last stage completed: global route | | no | | | | | | 23.6 | |
+| crb_duc_sincos | 5,011 | 0 | stopped at the deadline of 10:10, last stage completed: global route | | no | | | | | | 26.2 | |
+| crb_dpd_sum | 4,728 | 0 | stopped at the deadline of 10:10, last stage completed: global route | | no | | | | | | 28.2 | |
+| crb_dpd_mag | 4,104 | 0 | stopped at the deadline of 10:10, last stage completed: global route | | no | | | | | | 30.7 | |
+| crb_adapt_seq | 3,705 | 0 | failed in pin placement without PLACE_PINS_ARGS (3,223 pins, 2,588 positions); run again with pins one track apart, it placed its pins and was stopped by hand at 10:11 after detailed placement | | no | | | | | | 17.7 | |
+| crb_axi_mem | 3,215 | 0 | stopped at the deadline of 10:10, last stage completed: global route | | no | | | | | | 33.7 | |
+| crb_lut_synth_step | 2,856 | 0 | stopped at the deadline of 10:10, last stage completed: detailed route | | no | | | | | | 35.2 | |
+| crb_solver_fadd | 1,996 | 0 | stopped at the deadline of 10:10, last stage completed: finishing | | no | | | | | | 36.7 | |
+| crb_solver_fix2sf | 1,287 | 0 | 1,200.0 | 16.3 % | yes | 0 | 1203.0 | 30.9 | 1572.7 | 26.1 | 33.7 | 1,684 |
+| crb_lut_synth_conv | 783 | 0 | 611.6 | 17.2 % | yes | 0 | 1283.6 | 35.1 | 1604.8 | 28.1 | 23.1 | 1,318 |
+| crb_ram_1rw | 505 | 8 | stopped by hand at 09:36 in global placement, because its run (108 min in the earlier run) could not finish before the deadline of 10:10 | | no | | | | | | 20.9 | |
+| crb_cfr_mem_port | 684 | 1 | 2,783.4 | 16.4 % | yes | 0 | 1673.1 | 38.8 | 1791.8 | 23.8 | 27.8 | 1,338 |
+| crb_dac_port | 453 | 0 | 320.4 | 18.8 % | yes | 0 | 1669.0 | 41.7 | 1789.3 | 30.7 | 22.1 | 1,197 |
+| crb_adapt_own | 434 | 0 | 291.2 | 19.0 % | yes | 0 | 984.2 | 58.3 | 1036.6 | 38.8 | 20.9 | 1,192 |
+| crb_sat_counter | 233 | 0 | 185.9 | 17.3 % | yes | 0 | 1526.9 | 55.3 | 1714.0 | 40.1 | 17.3 | 1,150 |
+| crb_timing | 42 | 0 | 34.0 | 18.7 % | yes | 0 | 1753.5 | 41.7 | 1829.3 | 31.2 | 9.0 | 989 |
+
+Of the 37 units in scope, 7 were routed with no router violation, no unrouted net and positive setup and hold slack at both corners. `make pnr` therefore fails.
+
+Two findings of this run bear on the next one. The counters of `crb_stats` missed setup by up to 845 ps after clock tree synthesis, with 2,824 failing endpoints, and repair had brought that to -319 ps when the run was stopped; before placement the unit meets setup, so the paths most likely grow with the distances of a core laid out at 15 % utilization. Clock tree synthesis of `crb_capture` left a hold violation of 96 ps at a pin of a capture buffer macro after repair.
+
+Hold at BC on flip-flop to memory macro pins, which fails by up to 2.3 ps before placement, closes after clock tree synthesis, repair and routing wherever it was laid out:
+
+| macro | path | hold BC after routing | unit and run |
+| --- | --- | --- | --- |
+| `fakeram7_256x32`, pulse software copy | register to macro pins | +23.8 ps | `crb_cfr_mem_port`, last run |
+| `fakeram7_256x32`, pulse software copy | request register to address and data pins | +20.6 ps | `crb_cfr_mem_port`, earlier run |
+| `fakeregfile_128x64`, stage delay line | write address register to address pins | +20.2 ps | `crb_cfr_cancel`, earlier run |
+| `fakeregfile_128x64`, stage delay line | unit input (the stage's sample register, 20 ps budget) to data pins | +14.1 ps | `crb_cfr_cancel`, earlier run |
+| `fakeregfile_128x64`, pulse memory | write register to write enable, address and data pins | not routed | `crb_cfr_pulse_gen`, stopped in detailed route in the earlier run and not started in the last |
+| `fakeram7_256x32`, LUT banks | register to macro pins | not routed | `crb_dpd_branch`, killed in detailed route |
+| `fakeram7_2048x39`, capture buffers | register to macro pins | +35.1 ps worst hold of the grid unit alone; -96 ps left after clock tree synthesis of `crb_capture` | `crb_ram_1rw` grid, earlier run; `crb_capture`, last run |
+
+The pulse generator's global route report of the earlier run, with parasitics estimated from the global route, shows +25.1 ps hold at BC from the write registers to the data pins. That figure does not count as a pass.
+
+#### Earlier run
+
+The run before it, on the netlists of revision `f7adb87` with `crb_cfr_cancel` made a unit, two runs at a time and smallest first, routed these units. Units marked * were run with a hold margin of 10 ps. `crb_ram_1r1w` and the `fakeram7_256x32` variant of `crb_ram_1rw` are single-macro units, which the scope no longer lays out on their own.
 
 | unit | cells | macros | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -150,40 +216,27 @@ Measured with the rules of `make pnr`, one unit per make invocation and two at a
 | crb_cfr_cancel (one of three variants, without its pulse generators) | 9,230 | 1 | 10,109.9 | 16.6 % | yes | 0 | 832.6 | 37.3 | 963.5 | 14.1 | 28.6 |
 | crb_cfr_pulse_gen | stopped on request, last stage completed: global route | | | | no | | | | | | 28.2 |
 
-The runs were made smallest first, except that the cancellation unit and the pulse generator were moved ahead, and the three runs still going were stopped before their time limit (flow status 124). Of the 39 units in scope, 12 were routed with no router violation, no unrouted net and positive setup and hold slack at both corners. Two failed, three were stopped and 22 were not started.
+#### Units above the scope
 
-The two memory wrappers with a single macro and no standard cells (`crb_ram_1r1w` and the `fakeram7_256x32` variant of `crb_ram_1rw`) fail in clock tree synthesis. Every input drives a macro pin directly and misses the 50 ps macro hold time by about 13 ps against the 20 ps input budget, and the repair stops with `RSZ-0060` (maximum buffer count), because the resizer allows buffers only in proportion to the instances of the design, which is one macro. The same wrappers pass inside the units that contain them (`crb_cfr_mem_port` and `crb_cfr_cancel`).
+These units are not laid out on this machine (cells with every unit below them, from the last synthesis).
 
-Hold at BC on flip-flop to memory macro pins, which fails by up to 2.3 ps before placement, closes after clock tree synthesis, repair and routing wherever it was laid out:
-
-| macro | path | hold BC after routing | unit |
-| --- | --- | --- | --- |
-| `fakeram7_256x32`, pulse software copy | request register to address and data pins | +20.6 ps | `crb_cfr_mem_port` |
-| `fakeregfile_128x64`, stage delay line | write address register to address pins | +20.2 ps | `crb_cfr_cancel` |
-| `fakeregfile_128x64`, stage delay line | unit input (the stage's sample register, 20 ps budget) to data pins | +14.1 ps | `crb_cfr_cancel` |
-| `fakeregfile_128x64`, pulse memory | write register to write enable, address and data pins | not routed | `crb_cfr_pulse_gen` |
-
-The first run of `crb_cfr_cancel`, with a hold margin of 10 ps, ended with +3.4 ps from the address register and -1.4 ps from the unit input to the data pins at BC, which is why the margin is now 25 ps. The pulse generator was stopped in detailed route. Its global route report, with parasitics estimated from the global route, shows +25.1 ps hold at BC from the write registers to the data pins and no hold violation, but these figures do not count as a pass.
-
-The units above the scope are not laid out on this machine. About 30,000 cells route in an hour here, and 60,000 cells take about 18 GB of memory.
-
-| unit | cells with the units below it (second synthesis run, before the last engine and solver changes) | macros |
+| unit | cells | macros |
 | --- | --- | --- |
 | crb_out_cond | 74,694 | 0 |
 | crb_lut_synth | 83,430 | 0 |
 | crb_protect | 95,499 | 0 |
 | crb_duc_carrier | 122,404 | 0 |
-| crb_solver | 132,719 | 3 |
-| crb_cfr_stage (3 variants) | 172,229 | 10 |
+| crb_solver | 132,184 | 3 |
+| crb_cfr_stage (977f4d7891) | 172,229 | 10 |
+| crb_cfr_stage (a2bf050945) | 172,229 | 10 |
+| crb_cfr_stage (b352628f1d) | 172,229 | 10 |
 | crb_dpd_actuator | 218,353 | 48 |
 | crb_align | 383,689 | 0 |
 | crb_duc | 492,871 | 0 |
 | crb_corr_accum | 806,299 | 6 |
 | crb_tx_chain | 1,303,090 | 78 |
-| crb_adapt_engine | 1,449,316 | 25 |
-| crb_dfe_top | 6,856,186 | 337 |
-
-The summary therefore fails `make pnr`: two units failed, three were stopped and 22 units in scope were not laid out.
+| crb_adapt_engine | 1,449,236 | 25 |
+| crb_dfe_top | 6,856,099 | 337 |
 
 ## Limits
 
