@@ -33,6 +33,11 @@ module crb_cfr_stage
   logic         [CFR_WINDOW_W-1:0] window_r;
   crb_cfr_ctl_t                    ctl_r     [CFR_CTL_DEPTH];
   logic                            out_valid;
+  logic                            out_valid_r;
+  logic                            out_sym_r;
+  logic                            out_flip_r;
+  logic                            out_dl_r;
+  crb_pair_t                       out_sample;
 
   always_ff @(posedge i_clk) begin
     pair_r   <= (i_stream.valid && !i_flush) ? i_stream.sample : '0;
@@ -62,16 +67,25 @@ module crb_cfr_stage
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      o_stream.valid <= 1'b0;
-      o_stream.sym   <= 1'b0;
-      o_stream.flip  <= 1'b0;
-      o_stream.dl    <= 1'b0;
+      out_valid_r <= 1'b0;
+      out_sym_r   <= 1'b0;
+      out_flip_r  <= 1'b0;
+      out_dl_r    <= 1'b0;
     end else begin
-      o_stream.valid <= out_valid;
-      o_stream.sym   <= ctl_r[CFR_OUT_OFFSET].sym;
-      o_stream.flip  <= ctl_r[CFR_OUT_OFFSET].flip;
-      o_stream.dl    <= ctl_r[CFR_OUT_OFFSET].dl;
+      out_valid_r <= out_valid;
+      out_sym_r   <= ctl_r[CFR_OUT_OFFSET].sym;
+      out_flip_r  <= ctl_r[CFR_OUT_OFFSET].flip;
+      out_dl_r    <= ctl_r[CFR_OUT_OFFSET].dl;
     end
+  end
+
+  // the cancellation unit registers the sample itself
+  always_comb begin
+    o_stream.valid  = out_valid_r;
+    o_stream.sym    = out_sym_r;
+    o_stream.flip   = out_flip_r;
+    o_stream.dl     = out_dl_r;
+    o_stream.sample = out_sample;
   end
 
   // peak detection
@@ -121,7 +135,7 @@ module crb_cfr_stage
       .i_peak         (peak),
       .i_plan_inflight(i_plan_inflight),
       .i_write        (gen_write),
-      .o_sample       (o_stream.sample),
+      .o_sample       (out_sample),
       .o_sat          (o_sat),
       .o_bank         (o_bank),
       .o_draining     (o_draining),

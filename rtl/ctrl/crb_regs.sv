@@ -429,6 +429,10 @@ module crb_regs
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(i_penable) |-> $past(i_psel))
   else $error("crb_regs: access phase without a setup phase");
 
+  a_apb_setup_after_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pready |=> !i_penable)
+  else $error("crb_regs: access phase straight after a completed transfer");
+
   a_apb_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_psel && i_penable && !o_pready |=> i_psel && i_penable && $stable(

@@ -57,7 +57,6 @@ module crb_regs_chain
 );
 
   localparam int COUNT_W = 32;
-  localparam int INDEX_W = 4;
   localparam int LOG_ENTRY_W = $clog2(DROP_LOG_DEPTH);
   localparam int LOG_COUNT_W = $clog2(DROP_LOG_DEPTH + 1);
 
@@ -111,7 +110,7 @@ module crb_regs_chain
 
   // access decode
   crb_reg_kind_t                        kind;
-  logic            [       INDEX_W-1:0] index;
+  logic            [   REG_INDEX_W-1:0] index;
   logic            [               1:0] sub;
   logic            [    APB_DATA_W-1:0] value;
   logic            [   CHAIN_IRQ_W-1:0] w1c_mask;
@@ -154,7 +153,7 @@ module crb_regs_chain
         default: kind = REG_NONE;
       endcase
     end else if (i_cmd.offset[11:6] == 6'h01) begin
-      index = INDEX_W'(i_cmd.offset[5:4]);
+      index = REG_INDEX_W'(i_cmd.offset[5:4]);
       if (32'(index) < NUM_CARRIERS) begin
         case (i_cmd.offset[3:2])
           2'd0: kind = REG_CAR_CTRL;
@@ -164,7 +163,7 @@ module crb_regs_chain
         endcase
       end
     end else if (i_cmd.offset[11:6] == 6'h02) begin
-      index = INDEX_W'(i_cmd.offset[5:4]);
+      index = REG_INDEX_W'(i_cmd.offset[5:4]);
       if (32'(index) < NUM_STAGES) begin
         case (i_cmd.offset[3:2])
           2'd0: kind = REG_CFR_THRESH;
@@ -189,15 +188,15 @@ module crb_regs_chain
         default: kind = REG_NONE;
       endcase
     end else if (i_cmd.offset[11:5] == 7'h0c) begin
-      index = INDEX_W'(i_cmd.offset[4:2]);
+      index = REG_INDEX_W'(i_cmd.offset[4:2]);
       if (!i_cmd.offset[4]) begin
         if (32'(index) < NUM_CARRIERS) kind = REG_CNT_UNDERFLOW;
       end else begin
-        index = INDEX_W'(i_cmd.offset[3:2]);
+        index = REG_INDEX_W'(i_cmd.offset[3:2]);
         kind  = REG_CNT_CHAIN;
       end
     end else if ((i_cmd.offset[11:4] >= 8'h1a) && (i_cmd.offset[11:4] <= 8'h1c)) begin
-      index = INDEX_W'(i_cmd.offset[11:4] - 8'h1a);
+      index = REG_INDEX_W'(i_cmd.offset[11:4] - 8'h1a);
       sub   = i_cmd.offset[3:2];
       if ((32'(index) < NUM_STAGES) && (32'(sub) < NUM_STAGE_COUNTERS)) kind = REG_CNT_STAGE;
     end else if (i_cmd.offset == 12'h200) begin

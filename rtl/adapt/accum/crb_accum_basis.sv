@@ -70,7 +70,7 @@ module crb_accum_basis
         used_r[j] <= entry.used && (int'(entry.branch) < NUM_BRANCHES_MAX);
         power_r[j] <= entry.power;
         data_tap_r[j] <= DELAY_IDX_W'(LOOK_AHEAD) + DELAY_IDX_W'(tap.mem_delay);
-        power_tap_r[j] <= DELAY_IDX_W'(LOOK_AHEAD) + DELAY_IDX_W'(tap.mem_delay) + $unsigned(lag);
+        power_tap_r[j] <= DELAY_IDX_W'(LOOK_AHEAD) + DELAY_IDX_W'(tap.mem_delay) + DELAY_IDX_W'(int'(lag));
       end
     end
   end

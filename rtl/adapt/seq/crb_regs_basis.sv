@@ -174,7 +174,7 @@ module crb_regs_basis
 
   a_lag_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_en && (kind == BREG_TAP)
-    |-> ($signed(lag_new) >= -2) && ($signed(lag_new) <= 2))
+    |-> ($signed(lag_new) >= DPD_LAG_W'(DPD_LAG_MIN)) && ($signed(lag_new) <= DPD_LAG_W'(DPD_LAG_MAX)))
   else $error("crb_regs_basis: branch lag out of range written");
   // verilog_format: on
 `endif
