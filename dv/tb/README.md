@@ -11,7 +11,7 @@ The testbench is a Verilator C++ harness around `crb_dfe_top`. It drives the RTL
 | timing generator | `i_symbol_strobe` on a period from a first clock (a period that is a multiple of 3 stays on the slot grid) plus single strobes on or off the grid; `i_tdd_dl_en` high or with a period and duty |
 | APB manager | setup and access phases with the three wait states of the register port, random `i_pprot`, random idle clocks; the access goes to the model in its apply clock and the response is compared in the ready clock |
 | AXI manager | INCR, WRAP and FIXED bursts of 1 to 256 beats with any ID, queued back to back; W beats may lead AW; `valid` and `ready` throttled with set probabilities; one answer per beat from the model, the write response taken as the worst over the beats |
-| PA | one memory polynomial per chain (`PaModel`, dv/model/crb_model_rf.h) on the DAC samples, three taps and powers 0 to 4, tuned to about 33 dBc ACLR on the two-carrier stimulus after CFR |
+| PA | one memory polynomial per chain (`PaModel`, dv/model/crb_model_rf.h) on the DAC samples, three taps and powers 0 to 4, tuned to about 33 dBc ACLR on the two-carrier stimulus after CFR; `adapt_target` with `+pa=wiener` and `align_frac_sweep_wiener` use the Wiener-Hammerstein model (`WienerPaModel`) instead |
 | observation loop | complex gain and a delay of integer and fractional samples (32-tap Kaiser-windowed sinc) from each PA output toward the observation port, different for every chain |
 | RF switch | follows `o_obs_chain_sel` four samples later and settles with a decaying, ringing blend of the old and the new chain (time constant 200 samples), so a capture taken before the holdoff carries both chains |
 | observation ADC | gain to codes, Gaussian noise (1.5 LSB), rounding and clipping at full scale; `tvalid` low in a programmed window; a beat not taken is held |
@@ -41,6 +41,13 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | clear_race | counter clears, W1C and drop log clears landing on every phase of a steady stream of events |
 | axi_bursts | every shadow word written and read back, INCR of every length 1 to 256, WRAP of 2 to 16 from every start, FIXED, throttled and back to back |
 | axi_errors | DECERR for unmapped, capture, missing chains, branches and stages; SLVERR for size, burst type, WRAP length, misaligned start, partial `wstrb`, pending swap and locked plan; per-beat answers across a branch boundary |
+| axi_wrap_fixed | WRAP of 2, 4, 8 and 16 beats from every start of its window on a LUT bank, a pulse bank and both capture buffers, FIXED of 1 to 256 beats on each with a partial `wstrb` on the last beat, every ID on accepted, SLVERR and DECERR bursts; every beat is also judged against the memory map and the words the test wrote |
+| axi_bank_edges | INCR bursts across every branch, stage and chain boundary inside a 4 KiB page (AXI4 forbids crossing a page, so the 16 KiB LUT chain and region boundaries are not crossed), again with a swap pending on one chain and a plan locked on another; burst-level SLVERR ahead of DECERR ahead of partial `wstrb` on unmapped addresses; OKAY beats of a refused burst written, error beats not |
+| axi_arbitration | AR and AW rising in one clock on a free port, reads into a stream of writes, writes into a stream of reads, both streams at once and a throttled mix; every grant, ready, write beat, write response and first read beat checked against the Order and timing rules in every clock, with no path from an input to a ready or valid output in the same clock; a read waits at most 26 clocks behind 16-beat writes and 49 in the mixed stream, and no write is passed by more than one later read |
+| axi_stall | `rready` low for 1 to 300 clocks from each of the first twelve beats of a read, `bready` low for up to 316 clocks around the write response, and both at 10 % for long bursts; R fields zero while `rvalid` is low |
+| apb_corners | every `i_pstrb` pattern on every RW register, with the merged value checked on five full-width ones; RO writes answered without error and ignored; reserved bits read 0 after a write of ones; W1C and WC under every pattern, WO registers read 0 and act only with `i_pstrb[0]`; write and read with no idle clock; every `i_pprot` value on accepted and refused reads and writes |
+| apb_window | every word of 0x0000 to 0xFFFF read, each refused one also written, and misaligned reads and writes in every 4 KiB block; the reserved external blocks and the unbuilt chains answer nothing |
+| reset_sweep | full reset in every clock of an APB write and of 8-beat AXI write and read bursts, with the manager dropping its valids in reset and with one holding them through it; a write keeps exactly the beats that reached the bank before the first reset clock, no response follows the reset, and the first APB transfer, AXI read and AXI write after it start in the first clock and are accepted in the second |
 | datapath_single, datapath_multi, datapath_saturate | one to four carriers per chain at several frequencies and gains, CFR and DPD bypassed, combiner saturation |
 | reset_midtraffic | full reset at a random point of stream, APB and AXI traffic; APB read, AXI read and AXI write in the first clock after the reset |
 | chain_reset | chain reset of each chain in mid-traffic, other chains compared throughout, every DAC port at one beat per clock |
@@ -59,8 +66,24 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | swap_race, pulse_race | single-beat writes back to back around swap requests, plan arms and drains |
 | pulse_readback_busy | pulse read-back while the generators are busy, with a bound on the burst time |
 | tdd_ramp, out_cond_settings | TDD transitions with every ramp length, delay, gain, IQ and DC settings |
+| cfr_window_limits | grouping windows of 2 and 16 samples on the same tones, the window of 2 finding more peaks; windows 0, 1, 17 and 31 refused with the register unchanged |
+| cfr_thresh_limits | threshold 0xFFFF on every active stage with a saturated combiner finds no peak; threshold 0 on stage 0 with noise-like carriers fills the drop log past 16 entries (OVERFLOW, every entry from stage 0); every stage bypassed detects nothing and a cleared log stays empty; stage 1 bypassed between two active stages detects nothing while both others do and fill the log again, with no entry from stage 1 |
+| cfr_ctrl_toggle | window (2 to 16) and bypass of a random stage rewritten every 5 to 45 clocks under traffic, with thresholds under the peaks on every stage |
+| cfr_thresh_exact | a periodic low-level carrier at 0 Hz; the threshold is set to the root of a local maximum whose power is a perfect square, and the test requires local maxima that meet the threshold exactly with no point above it within 8 points, so that a comparison taking P >= T^2 would change the peak count |
+| pulse_swap_consecutive | a new pulse, new thresholds and a plan arm after every flip, so that the pulse bank and the thresholds change at eight consecutive strobes with CFR active; a pulse write right after each arm is refused |
+| dpd_tap_sweep | 20 swaps at consecutive markers that give every branch every data delay 0 to 3 with every lag -2 to +2 on tables that rise with the index; CRB_CH_DPD_TAP_ACTIVE read back after each |
+| dpd_swap_extremes | a bank of Q2.14 extremes (0x7FFF and 0x8000) and a bank of unity on every branch, whose sum saturates; a swap at eight consecutive markers with DPD_BYPASS switched while each waits, a second request refused; no saturation counted while bypassed, some with each bank |
+| marker_edges | a plan arm applied from 6 clocks before to 6 clocks after clock u + 1 of a strobe in clock u, and a LUT swap request from 6 clocks before to 6 clocks after u + 24 + 76 x NUM_STAGES + 5, the last clock whose request is pending when the marker reaches the decision stage; the pulse bank or the LUT bank must flip for that strobe exactly when the request is not late |
+| tdd_ramp_corners | a one-sample ramp with the downlink changing at every slot; a 1024-sample ramp with a 300-clock TDD period, where the gate never opens fully; the ramp code lowered in a ramp up and raised in a ramp down |
+| oc_trip_ramp | a power trip in the middle of a 1024-sample ramp up, cleared in the middle of the ramp down with the downlink on, after which the gate opens in less than a full ramp |
+| flush_mid_ramp | chain 0 reset half way up or down a 1024-sample ramp while CFR stage 0 drops peaks and the predistorter runs with leads and lags; the first downlink beat after the reset starts a complete ramp of 512 clocks |
+| oc_limits | integer delays 0 and 31 with the output checked sample by sample against the conditioner input D + 1 samples back, fractional delays 1 and 63, gains 0x7FFF and 0x8000, full-scale DC offsets alone on the port and on the signal, IQ matrices at the Q2.14 extremes, swapped and zero, with CRB_CH_CNT_OUT_SAT read for each |
 | soak_random | random register writes and reads, memory bursts, plans, swaps, chain resets, off-grid strobes, pausing sources and stalling sinks, all at once |
 | smoke, smoke_changes | datapath, and mixed changes over 40,000 clocks, on the shipped build (smoke_changes also on the reduced one) |
+| shipped_carriers | shipped build: a different four-carrier plan on every chain. Carriers 2 and 3 of chains 2 and 3 are starved one at a time, and each must be the only carrier of its chain that underflows and, with only its underflow enabled, the only source of `o_irq` and of its chain's bit in CRB_IRQ_STATUS. A plan change on chain 3 sets PLAN_DONE there only and locks no other chain. Chain 3 is reset while the others run, and chain 2 takes a plan as chain 3 restarts, with every DAC port at one beat per clock. Random plans with pausing sources follow on chains 2 and 3, and carrier 3 of chain 3 at gain 0xFFFF must count gain saturations |
+| shipped_cfr_generators | shipped build: two tones per chain with thresholds under every envelope peak, CFR windows of 16 and then 2. From the model's peak events the testbench finds at least three generators busy at once with windows of 16 and all eight with windows of 2, never more than eight, and no drop with a generator free (a drop needs eight allocations in the 64 clocks before it). Drop counters, statistics counters, PEAK_DROP and the drop log are read on every chain. A pulse bank flip on chain 3 with its generators busy refuses writes through the lock and the drain and accepts them after it |
+| shipped_lut_branches | shipped build: four rounds of twelve distinct non-identity tables and branch delays on chains 2 and 3, reaching every data delay and lag, with branch 11 at data delays 0 and 3 and lags -2 and +2. The shadow tables and DPD_TAP are read back before each swap, and the bank flip, DPD_TAP_ACTIVE and the active tables are checked after it |
+| shipped_adapt_subset | shipped build: continuous adaptation enabled on chains 1 and 3 selects 1, 3 and 1. Enabling 0 and 2 instead aborts the iteration on chain 1 and selects 2, then 0. `o_obs_chain_sel` shows the selected chain in every step, and CRB_ADAPT_CNT_DONE, the LUT banks and CRB_ADAPT_LAST_RESULT show completed swaps on chains 1, 2 and 3 and none on chain 0 |
 | throughput | one beat of two samples per clock on every chain over 10^6 clocks with LUT swaps, plan changes and TDD transitions every few thousand clocks, bit-exact |
 | duc_spectrum | capture of a single carrier for dv/scripts/duc_spectrum.py (needs `+capture=FILE`) |
 | lut_owned | AXI reads and writes of an engine-owned LUT bank answer SLVERR, CRB_CH_SWAP and CRB_CH_DPD_TAP are refused, ownership returns after the enable clears |
@@ -91,7 +114,7 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 
 ## Builds and runs
 
-Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches). The smoke tests, a few register, memory port and capture tests, the throughput tests and the closed-loop targets run on the shipped build (4, 4, 3, 8, 12), which simulates on `TB_THREADS` threads (one unless set). A third build is the reduced one on the ASAP7 macro models.
+Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches). The smoke tests, a few register, memory port and capture tests, the tests named shipped_ for the chains, carriers, generators and branches that the reduced build lacks, the throughput tests and the closed-loop targets run on the shipped build (4, 4, 3, 8, 12), which simulates on `TB_THREADS` threads (one unless set). A third build is the reduced one on the ASAP7 macro models.
 
 | target | what it does |
 |---|---|
