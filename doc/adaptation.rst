@@ -421,9 +421,9 @@ synthesizer, which writes nothing from the next clock on. A swap done in the
 abort clock completes the iteration instead. A swap that the actuator decided
 before the withdrawal reached it still completes one clock after the
 withdrawal, and since the sequencer has left the iteration by then, that
-iteration is not counted. The units of the engine have no
-abort of their own, so DRAIN waits for a running unit to finish. An aborted
-iteration is not counted, raises no interrupt and does not change
+iteration is not counted. The capture, alignment, accumulator and solver
+units have no abort of their own, so DRAIN waits for a running one to finish.
+An aborted iteration is not counted, raises no interrupt and does not change
 CRB_ADAPT_LAST_RESULT. The next selection starts after chain c.
 
 Observation chain select

@@ -1211,9 +1211,10 @@ which it is free and an address valid is high, by these rules in order:
 
 Rule 1 keeps a manager that queues write bursts back to back from holding off
 reads, so a waiting read is served at the latest after the write burst in
-progress. A write waits at most for the burst in progress and, when that burst
-is a write, for one read burst whose address is valid in the clock after its
-write response, even if that address rose after the write's own. A read whose
+progress. A write waits at most for the burst in progress and one read burst.
+That read is the one whose address was valid before the write's own or, when
+the burst in progress is a write, one whose address is valid in the clock after
+that write's response, even if it rose after the write's own. A read whose
 address is accepted after the response of a write returns the data of that
 write, and a write never passes a read that was waiting before it.
 

@@ -78,22 +78,28 @@ Test plan
      - Test
      - Status
    * - register reset values, access rules, pslverr
-     - top: reg_reset_values, reg_access, reg_random, reg_irq
+     - top: reg_reset_values, reg_access, reg_random, reg_irq, apb_corners, apb_window
      - passing
    * - AXI bursts of every type and length, every error response
-     - top: axi_bursts, axi_errors
+     - top: axi_bursts, axi_errors, axi_wrap_fixed, axi_bank_edges, axi_stall
+     - passing
+   * - memory port order between reads and writes, the wait bounds, ready and valid outputs with no path from an input
+     - top: axi_arbitration
      - passing
    * - memories as synthesized: row select, read latency, padding and write mask of every grid shape, the macros without a grid, no use of undefined read data
      - ram-unit-macros (every test); cfr-unit-macros, dpd-unit-macros, accum-unit-macros, solver-unit-macros (every test of their suites); tb-test-macros
      - passing
    * - full reset in mid-traffic, accesses in the first clock after it
-     - top: reset_midtraffic; unit: CFR reset_mid_traffic, DPD reset, conditioner reset
+     - top: reset_midtraffic, reset_sweep; unit: CFR reset_mid_traffic, DPD reset, conditioner reset
      - passing
    * - chain reset of each chain in mid-traffic, other chains untouched, accesses right after it
      - top: chain_reset, chain_reset_plan
      - passing
    * - chain reset keeps the NCO phase relation between chains
      - top: chain_reset_phase
+     - passing
+   * - paths that only the shipped build has: chains 2 and 3, carriers 2 and 3, pulse generators 2 to 7, LUT branches 3 to 11, the engine's round robin over a subset of the chains
+     - shipped: shipped_carriers, shipped_cfr_generators, shipped_lut_branches, shipped_adapt_subset
      - passing
    * - upconverter bit-exact at many frequencies and gains
      - top: datapath_single, datapath_multi, datapath_saturate, duc_random
@@ -116,23 +122,29 @@ Test plan
    * - peak clusters that exceed the pulse generators, every drop counted and logged
      - unit: CFR cluster_drops; top: cfr_active
      - passing
+   * - CFR settings at their limits: grouping windows of 2 and 16, thresholds at the ends of their range and exactly at a peak's power, stages bypassed alone or together, settings rewritten under traffic
+     - top: cfr_window_limits, cfr_thresh_limits, cfr_thresh_exact, cfr_ctrl_toggle
+     - passing
    * - pulse bank swap with no pulse mixing banks, writes refused while locked or draining
-     - unit: CFR plan_change_mid_symbol; top: pulse_bank_flip, pulse_race
+     - unit: CFR plan_change_mid_symbol; top: pulse_bank_flip, pulse_race, pulse_swap_consecutive
      - passing
    * - pulse read-back during a sustained cluster, bounded latency
      - unit: CFR shadow_read_in_cluster; top: pulse_readback_busy
      - passing
    * - LUT swap at a marker, no sample sees a mixed bank, branch delays change with the bank
-     - unit: DPD random, bank_signature, swap_edges, tap_while_pending; top: lut_swap, swap_race
+     - unit: DPD random, bank_signature, swap_edges, tap_while_pending; top: lut_swap, swap_race, dpd_tap_sweep, dpd_swap_extremes
      - passing
    * - LUT writes refused while a swap is pending
      - unit: DPD pending_refusal; top: axi_errors, swap_race
      - passing
+   * - the last clock of a plan arm and of a swap request that still reaches a strobe
+     - top: marker_edges
+     - passing
    * - TDD ramps of every length, output exactly zero after each down ramp
-     - unit: conditioner ramps, ramp_turns, trip; top: tdd_ramp
+     - unit: conditioner ramps, ramp_turns, trip; top: tdd_ramp, tdd_ramp_corners, oc_trip_ramp, flush_mid_ramp
      - passing
    * - conditioner settings across their ranges, DAC ``tready`` low
-     - unit: conditioner settings, dac_ready; top: out_cond_settings, dac_backpressure
+     - unit: conditioner settings, dac_ready; top: out_cond_settings, oc_limits, dac_backpressure
      - passing
    * - two samples per clock per chain over 10^6 clocks with swaps, plan changes and TDD transitions
      - ``make tb-throughput`` (shipped build)
@@ -1024,11 +1036,12 @@ found the fifth, which was in the model.
 Not run
 ~~~~~~~
 
-The engine tests run with one seed each (enable_clear with two). Statistics
-and protection tests are not part of these suites. The closed loop runs on two
-carrier data seeds through the polynomial PA and on the first seed through
-the Wiener-Hammerstein PA. The second seed through the Wiener-Hammerstein PA,
-other carrier plans and other CFR operating points are not run.
+The engine tests run with one seed each (enable_clear and capture_read_reset
+with two). Statistics and protection tests are not part of these suites. The
+closed loop runs on two carrier data seeds through the polynomial PA and on
+the first seed through the Wiener-Hammerstein PA. The second seed through the
+Wiener-Hammerstein PA, other carrier plans and other CFR operating points are
+not run.
 
 Statistics and protection at the top level
 ------------------------------------------
@@ -1268,10 +1281,13 @@ Not covered
   the counter proof of ``make formal-counter``.
 * A window of LENGTH 0x7FFFFFFF is started, read and restarted, but never
   completes.
-* The burst-end sweep covers every alignment for 64- and 256-sample windows
-  only.
-* The ratio product is exercised with window sums up to about 2^39, not near
-  the 2^43 limit.
+* The burst-end sweeps meet every alignment at every window length on one
+  seed. The FLOOR 0 sweep that shows a trip runs with 64-sample windows only,
+  so the longer windows show no trip without showing how near a burst end
+  comes to one.
+* Window sums reach the 2^43 limit only with the constant stream of
+  prot_ratio_full_scale, so near that limit the ratio product sees three
+  operand pairs only.
 * The OFDM carriers are made in the testbench. ``gen_ofdm.py`` and
   ``gen_carriers.py`` are not run by the suite.
 
@@ -1399,7 +1415,7 @@ Synthesis and pre-placement timing
 
 The shipped design (four chains, four carriers, three CFR stages, eight pulse generators, twelve DPD branches, the adaptation engine with 64 lanes and 24 basis functions, statistics and protection) is synthesized to ASAP7 by ``make synth``. The top is elaborated once, identical instances are merged, and each of the 54 unique modules is synthesized exactly once with the modules below it as black boxes. The method is described in the synthesis folder's README.
 
-Every unit below the top is timed with the netlists of all units below it linked in. The top is timed module by module: a flat timing of the assembled netlist did not fit the shared 24 GB machine (OpenROAD had reached 11.8 GB during ``repair_design`` and OpenSTA alone 10.5 GB before reading the constraints, and both runs were stopped). Instead, each child of the top is timed on its own and the top is timed against port models of its children. This is sound because the cross-unit paths at the top start at registered unit outputs (at most 494.8 ps including the glue at WC, against the 814 ps input budget) and the block inputs reach the units without logic. The exceptions are listed below.
+Every unit below the top is timed with the netlists of all units below it linked in. The top is timed module by module: a flat timing of the assembled netlist did not fit the shared 23 GB machine (OpenROAD had reached 11.8 GB during ``repair_design`` and OpenSTA alone 10.5 GB before reading the constraints, and both runs were stopped). Instead, each child of the top is timed on its own and the top is timed against port models of its children. This is sound because the cross-unit paths at the top start at registered unit outputs (at most 494.8 ps including the glue at WC, against the 814 ps input budget) and the block inputs reach the units without logic. The exceptions are listed below.
 
 Results
 ~~~~~~~
@@ -1684,7 +1700,7 @@ was not timed.
 Gate-level simulation
 ---------------------
 
-``make gls`` runs the synthesized netlists in three ways: seven unit netlists from X against their RTL, the reduced top under the top-level harness, and the reduced top from X through reset. The unit runs check that the netlists of seven units need no initial value. They simulate ``crb_timing``, ``crb_dac_port``, ``crb_axi_mem``, ``crb_adapt_seq``, ``crb_regs_adapt``, ``crb_protect`` and ``crb_out_cond`` at the shipped sizes with the ASAP7 standard-cell models in Icarus Verilog 13 and compares every output with the RTL in every clock. None of the seven holds a memory macro. The target synthesizes only these units and the units below them with the rules of ``make synth``, and a parent's netlist is simulated with the netlists of its child units linked in, as ``make pnr`` lays them out.
+``make gls`` runs the synthesized netlists in three ways: seven unit netlists from X against their RTL, the reduced top under the top-level harness, and the reduced top from X through reset. The unit runs check that the netlists of seven units need no initial value. They simulate ``crb_timing``, ``crb_dac_port``, ``crb_axi_mem``, ``crb_adapt_seq``, ``crb_regs_adapt``, ``crb_protect`` and ``crb_out_cond`` at the shipped sizes with the ASAP7 standard-cell models in Icarus Verilog 13 and compare every output with the RTL in every clock. None of the seven holds a memory macro. The target synthesizes only these units and the units below them with the rules of ``make synth``, and a parent's netlist is simulated with the netlists of its child units linked in, as ``make pnr`` lays them out.
 
 The flip-flops of the cell models are UDPs without an initial value, so every register of the netlist starts at X. The models are used as they are and their specify blocks are not enabled, so the simulation has zero delay and checks function only.
 
@@ -1867,7 +1883,7 @@ Every control output was known from the first reset edge on, and every read retu
 Not run
 ~~~~~~~
 
-Simulation with delays (SDF). The reduced top under the harness runs four tests of about 80 on one seed each, two-state. From X, the reduced top is never simulated whole: no run holds both chains, the second chain is simulated in none, and units in different runs never meet. The X runs cover reset and 40 clocks of reads only, with no APB write, no accepted carrier beat, no strobe and no observation traffic. The shipped top is not simulated at gate level. ``crb_protect`` and ``crb_out_cond`` run 3,000 clocks only in the unit runs, because Icarus takes 0.1 to 0.5 s per clock on each of them on this machine, depending on its load.
+Simulation with delays (SDF). The reduced top under the harness runs four of the 61 tests of the reduced top-level list, on one seed each and two-state. From X, the reduced top is never simulated whole: no run holds both chains, the second chain is simulated in none, and units in different runs never meet. The X runs cover reset and 40 clocks of reads only, with no APB write, no accepted carrier beat, no strobe and no observation traffic. The shipped top is not simulated at gate level. ``crb_protect`` and ``crb_out_cond`` run 3,000 clocks only in the unit runs, because Icarus takes 0.1 to 0.5 s per clock on each of them on this machine, depending on its load.
 
 Results
 -------

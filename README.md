@@ -57,7 +57,7 @@ With `-k` one failing target does not hide the others. `coverage` reads the data
 | `make pnr` | outside CI: the OpenROAD flow on every unit of at most 60,000 standard cells with the units below it, from their synthesis netlists, to routing and post-route timing at the slow and fast corners; fails on any unit in scope that is not routed clean with positive slack, and lists the larger units |
 | `make gls` | outside CI: the synthesized netlists of seven units in Icarus Verilog with the ASAP7 cell models, every flip-flop starting at X, against vectors recorded from their RTL; the reduced top's netlist under the top-level harness in Verilator (`make gls-top`, about two hours); and the reduced top's netlist from X through reset in Icarus (`make gls-top-x`) |
 
-Tools: Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys with yices and bitwuzla, eqy, g++, ccache and Python 3 with NumPy; `make synth` and `make pnr` also need the OpenROAD flow scripts in `FLOW_HOME`, and `make gls` needs Icarus Verilog. Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches, the adaptation engine at full size); lint, elaboration, the smoke tests, the throughput runs, the closed-loop runs and the crest-factor run use the shipped sizes.
+Tools: Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys with yices and bitwuzla, eqy, g++, ccache and Python 3 with NumPy; `make synth`, `make pnr` and `make gls` also need the OpenROAD flow scripts in `FLOW_HOME`, and `make gls` needs Icarus Verilog as well. Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches, the adaptation engine at full size); lint, elaboration, the smoke tests with a few register, memory port and capture tests, the throughput runs, the closed-loop runs and the crest-factor run use the shipped sizes.
 
 ## Measured results
 
@@ -92,4 +92,4 @@ Measured on this repository's own testbenches. Each figure names the make target
 
 ## Known issues
 
-Failing tests that stay in the suite, missed targets and features not yet built are listed in `dv/tests/known_issues.txt`, one line and a reason each.
+Failing tests that stay in the suite, missed targets, features not yet built and known weaknesses of the design and its verification are listed in `dv/tests/known_issues.txt`, one line and a reason each.

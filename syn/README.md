@@ -61,7 +61,7 @@ Run it with `make -j2 synth` to keep two flow runs at a time.
 
 ### Scope
 
-The units laid out are chosen by size. `pnr_scope.py` reads the synthesis statistics of every unit and counts its standard cells with those of every unit below it, each child unit as often as it is instantiated. Every unit with at most `PNR_MAX_CELLS` (60,000) cells is in scope, and the runs start with the largest, so that no long run is left at the end. Larger units are not laid out on this machine, because about 30,000 cells route in an hour here and 60,000 cells already take about 18 GB of the 24 GB that the layout runs share with other builds. They are listed by the summary with their cell counts and do not fail the target.
+The units laid out are chosen by size. `pnr_scope.py` reads the synthesis statistics of every unit and counts its standard cells with those of every unit below it, each child unit as often as it is instantiated. Every unit with at most `PNR_MAX_CELLS` (60,000) cells is in scope, and the runs start with the largest, so that no long run is left at the end. Larger units are not laid out on this machine, because about 30,000 cells route in an hour here and 60,000 cells already take about 18 GB of the 23 GB that the layout runs share with other builds. They are listed by the summary with their cell counts and do not fail the target.
 
 One unit above the limit is laid out in part. `crb_cfr_cancel` holds the delay line of a CFR stage (a `fakeregfile_128x64` behind `crb_ram_1r1w`) and the eight pulse generators of the stage, which make it more than twice the limit. The delay line is the only memory macro whose flip-flop to macro paths no other unit contains, so `PNR_CUT` names the cancellation unit with the pulse generators as the module to leave out. `pnr_cut.tcl` removes those instances from the unit's netlist with Yosys (`expose -evert`), and each of their pins becomes a port of the unit with the port budgets below. Their clock pins get no port. The pulse generators are laid out as units of their own.
 

@@ -92,6 +92,7 @@ Every unit of a chain has its model in the tree, so no stand-in is built. A unit
 | plan, flush plan | clock of `o_plan_taken`, `sym` and `flip`, frequency and phase switch at the marked pair, switch after a flush of an in-flight plan, armed plan across a flush |
 | flush | `tready`, `valid` and the NCO accumulator through a chain reset |
 | spectrum | model output of a tone carrier judged by `dv/scripts/duc_spectrum.py`, which must also reject a capture with a −60 dBc image |
+| memory | a pulse write refused in the first clock of the plan lock, LUT and pulse shadow words kept through a full reset, DECERR for a missing branch |
 | top | one carrier through the register file and a bypassed chain to the DAC port, `tvalid` and beat accounting |
 | rf | PA tap 0 against its fitted curve, linear taps in order, compression and phase turn at the CFR peak level, loop gain and fractional delay on tones, switch latency and settling, ADC rounding, clipping and noise, observation gap and hold |
 | adapt loop | the engine model adapting chain 0 of a reduced build over the PA model: iterations complete, and the NMSE of the PA output against the DPD input falls by at least 5 dB after every swap |
