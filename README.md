@@ -79,7 +79,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | alignment estimate, start to estimates | 22,000 clocks | 21,118 | `make tb-test` (assertion a_estimation_clocks) |
 | self-checking tests, unit and top level, targets included | all pass | 491 passed, 0 failed; the crest-factor miss is listed, not counted | `make test` |
 | proofs and their test bugs | all pass | 28 passed, 0 failed (four proofs, their simulation twins and test bugs) | `make formal` |
-| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 66 rows: 63 killed by their tests, 2 proved equivalent with eqy, 1 waived with its reason | `make mutants` |
+| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 83 rows: 80 killed by their tests, 2 proved equivalent with eqy, 1 waived with its reason; rows M67 to M83 were run with `dv/mutants/run_mutants.py --only`, the others in the last full run | `make mutants` |
 | line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 98.9 % lines (5,125 of 5,184), 98.0 % branches (1,838 of 1,875); 66 of 66 cover points | `make coverage` |
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
 | the reduced top's synthesized netlist (2,709,095 cells, 73 macros) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |

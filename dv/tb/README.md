@@ -111,6 +111,8 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | align_frac_sweep_memory, align_lag_edges_memory, align_gains_memory, align_frac_sweep_wiener | the same cases through the polynomial PA and the delay sweep through the Wiener-Hammerstein PA, judged against the loop's delay and gain plus those of the PA's best linear fit |
 | stats_regs, stats_ccdf, stats_window, stats_peaks, stats_duc_sat, stats_resets, prot_power, prot_ratio, prot_ratio_full_scale, prot_burst_end, prot_burst_end_long, stats_smoke | statistics, protection and upconverter saturation counts, described in the verification chapter, section Statistics and protection at the top level |
 | align_refine_limit, align_refine_hollow | carriers at plus and minus 0.30 and 0.42 of the sample rate, so the correlation beats between integer lags; the delay of every capture equals the chapter's refinement worked out by the testbench from the capture, and at least two captures reach a quotient over 16 (W not positive) |
+| capture_figures | three capture-only captures with the clip level at full scale, at half the largest observation component and at zero; LAST_TX_POWER, LAST_OBS_POWER, LAST_OBS_PEAK and the clip count of LAST_CAPTURE equal the figures worked out from both buffers as read back through the memory port |
+| stats_power_carry | statistics windows of 1 to 48 beats on a near full-scale tone, so that the low half of the power sum carries out in the last beat of many windows; POWER_HI is compared with the model after each |
 
 ## Builds and runs
 
