@@ -102,19 +102,19 @@ Test plan
      - shipped: shipped_carriers, shipped_cfr_generators, shipped_lut_branches, shipped_adapt_subset
      - passing
    * - upconverter bit-exact at many frequencies and gains
-     - top: datapath_single, datapath_multi, datapath_saturate, duc_random
+     - top: datapath_single, datapath_multi, datapath_saturate, duc_random, duc_nco_edges, duc_gain_enable, duc_sat_points
      - passing
    * - images 70 dB and NCO spurs 90 dB below the carrier
      - ``make duc-spectrum`` (RTL capture), ``make duc-tables-check`` (coefficients)
      - passing
    * - carrier plan changed mid-symbol, applied at the next strobe with no gap
-     - top: plan_midsymbol, duc_random
+     - top: plan_midsymbol, duc_random, plan_back_to_back, strobe_first_clock
      - passing
    * - writes to a locked plan refused until the lock clears
      - top: plan_lock, pulse_race; unit: CFR plan_change_mid_symbol
      - passing
    * - carrier FIFO underflow, jitter within the FIFO depth, strobe off the slot grid
-     - top: underflow, jitter_no_underflow, strobe_off_grid
+     - top: underflow, jitter_no_underflow, strobe_off_grid, fifo_limits, tdd_strobe_edges
      - passing
    * - CFR taps land on their samples at every window position and sample phase
      - unit: CFR isolated_peaks

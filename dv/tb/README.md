@@ -58,6 +58,13 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | underflow, jitter_no_underflow | pauses longer than the FIFO covers, and jitter and pauses within it |
 | duc_random | random plans, strobes on and off the grid, chain resets next to a plan being taken, pausing sources |
 | strobe_off_grid | strobes one and two clocks off the slot grid |
+| duc_nco_edges | frequency word 0 with phase words on both sides of every quadrant edge and at table indices 0 and 255 with fractions 0 and 127 and the dropped bits 0 and all ones, each DAC sample within 4 LSB of the input rotated by the phase; frequency words 1, 0x3FFFFFFF, 0x40000000, 0x7FFFFFFF, 0x80000000, 0x80000001, 0xC0000000 and 0xFFFFFFFF, each sample within 6 LSB of the one before it advanced by the word |
+| duc_gain_enable | carrier gains 0, 1, 0x4000, 0x4001 and 0xFFFF on an input of I = 32767, Q = -32768: the DAC samples follow the gain rule of the upconverter chapter (exactly zero at gain 0), gain saturations are counted above unity only, and every beat is taken without underflow; one carrier disabled and enabled again while the other carriers stay enabled, taking no beat and raising `tready` in no clock while disabled, with no underflow on either side |
+| duc_sat_points | every carrier of every chain at gain 0xFFFF, in phase, on constant I = Q = -32768, constant +32767 and a square wave between them: gain and combiner saturations in every case, COMB_SAT set, half-band and x3 saturations on the square wave only, since the filters pass a constant exactly |
+| plan_back_to_back | a new plan armed as soon as the last one is idle, 20 times per chain with a strobe in every slot and 10 times with the strobe high in every clock (STROBE_ERR set), each taken exactly once and armed for at most 6 clocks; a second arm and a write of 0 before the strobe are refused and the plan is taken once |
+| strobe_first_clock | a strobe in the first clock after a full reset starts the schedule (STARTED before the next strobe, a strobe 301 clocks later off the grid); the release of a chain reset from 6 clocks before to 6 clocks after the slot clock of a strobe that finds the plan armed, taken at that strobe exactly for the earlier releases and for the release in the slot clock itself, with one underflow exactly when the release falls in a slot clock; carrier `tvalid` held high through every chain reset with `tready` low |
+| fifo_limits | `tvalid` low for 23, 24, 25, 27 and 28 clocks right after the beat that fills the FIFO of each carrier: 0, 0, 1, 1 and 2 underflows read from CRB_CH_CNT_UNDERFLOW, with the UNDERFLOW flag set exactly when one is counted |
+| tdd_strobe_edges | `i_tdd_dl_en` rising and falling from 3 clocks before to 3 clocks after a strobe, the `dl` of every `sym` pair equal to the input of its strobe clock; `i_tdd_dl_en` low from one strobe to the next, with every DAC beat of that symbol after the one-sample ramp zero and a plan taken at its strobe |
 | dac_backpressure | DAC `tready` low in single clocks and in stretches; the drop counter equals two samples per low clock |
 | pulse_bank_flip | pulse shadow read back across plan flips |
 | cfr_stage0, cfr_active | CFR with thresholds under the signal peaks, counters and drop log |
