@@ -203,7 +203,11 @@ fraction behind a hidden one, so the significand has 28 bits. An exponent of
 zero is the value zero, and there are no subnormals, infinities or NaNs.
 Registers that hold a solver value use the binary32 layout: a write sets the
 top 23 fraction bits and clears the other four (a zero exponent reads as zero),
-and a read shows the top 23 fraction bits.
+and a read shows the top 23 fraction bits. An exponent of 255 is a finite
+solver value but reads as an infinity or NaN image in binary32. The ranges
+of the solver's 48-bit inputs keep a coefficient below 2^128 without the
+overflow flag, so a coefficient register is not expected to show that
+exponent. No test drives a coefficient there.
 
 Ownership
 ---------

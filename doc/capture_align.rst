@@ -290,9 +290,10 @@ Ports
      - ``crb_fit_pair_t``
      - aligned pairs, all fields zero outside a pass
 
-A pass request is served only after an ``o_est_done`` since the last start
-and while ``o_busy`` is low. A request at any other time, or a start request
-while ``o_busy`` is high, is ignored and reported by an assertion.
+A pass request is served only after an ``o_est_done`` since the last start,
+while ``o_busy`` is low and without a start request in the same clock. A
+request at any other time, or a start request while ``o_busy`` is high, is
+ignored and reported by an assertion.
 
 Coarse lag
 ~~~~~~~~~~
@@ -518,7 +519,7 @@ weights read from a constant table one tap per clock, and hands their
 magnitudes to the fine delay unit for a second vertex. The fine delay
 (three square roots side by side, then the vertex), the loop gain, the
 quality test and the peak bound are worked out by small serial units
-(compare and subtract, shift and add, two root bits per step)
+(compare and subtract, shift and add, one root bit from two radicand bits per step)
 whose step counts do not depend on the data. The aligned samples come from
 two Farrow lanes over a three-word window of the observation buffer, and a
 pass runs them at half rate and interleaves the two lanes into one pair per

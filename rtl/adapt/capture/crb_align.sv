@@ -151,7 +151,7 @@ module crb_align
   crb_fit_pair_t                       pair;
 
   assign accept_start = i_start && !o_busy;
-  assign accept_pass  = i_pass_req && !o_busy && est_valid_r;
+  assign accept_pass  = i_pass_req && !i_start && !o_busy && est_valid_r;
 
   // estimation schedule
   always_ff @(posedge i_clk) begin
@@ -567,8 +567,8 @@ module crb_align
   else $error("crb_align: start request while busy");
 
   a_pass_request_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_req |-> !o_busy && est_valid_r)
-  else $error("crb_align: pass request while busy or before the estimates");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pass_req |-> !i_start && !o_busy && est_valid_r)
+  else $error("crb_align: pass request while busy, with a start or before the estimates");
 
   a_reads_while_busy :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd.en |-> o_busy)

@@ -32,7 +32,7 @@ module crb_solver_rsqrt
   logic [     X_W-1:0] second_x;
   logic [SF_EXP_W-1:0] half_exp;
 
-  // odd exponent keeps the significand, even doubles it, result exponent (380 - e) / 2
+  // odd exponent keeps the significand, even doubles it, result exponent floor((380 - e) / 2)
   assign half_exp = {1'b0, i_exp[SF_EXP_W-1:1]} + SF_EXP_W'(i_exp[0]);
 
   always_ff @(posedge i_clk) begin
