@@ -1431,7 +1431,7 @@ Every unit below the top is timed with the netlists of all units below it linked
 Results
 ~~~~~~~
 
-Slack in ps at the slow (WC) and fast (BC) corners, 2.713 ns clock, after ``repair_design`` and before placement, measured by ``make synth``. Cells are the standard cells of the unit itself, without the units it instantiates. The full run was made on revision ``f7adb87`` with its 51 units. ``crb_cfr_cancel`` was then made a unit, so that the delay line of a CFR stage can be laid out, and ``make synth`` was run again. That run synthesized only the three cancellation units and the three stages, timed them and the chain again, and took the other figures over from the full run. ``make synth`` was run a third time on revision ``16c8aa7``, after the solver split, the lead-in time-out and the reset of the sequencer's iteration copies and of the AXI read beat. It synthesized again the units whose elaborated text changed (the sequencer, the adaptation registers, the solver and three of its arithmetic units, the AXI memory port, the engine, the chain, the CFR stages and the peak detector) and took the rest over. The table gives the summary of this third run: 6,856,099 standard cells and 337 macros over 54 units, worst setup +409.6 ps at WC, and the hold failures below unchanged. The engine's worst setup path now ends in the adaptation registers (+659.4 ps).
+Slack in ps at the slow (WC) and fast (BC) corners, 2.713 ns clock, after ``repair_design`` and before placement, measured by ``make synth``. Cells are the standard cells of the unit itself, without the units it instantiates. The full run was made on revision ``f7adb87`` with its 51 units. ``crb_cfr_cancel`` was then made a unit, so that the delay line of a CFR stage can be laid out, and ``make synth`` was run again. That run synthesized only the three cancellation units and the three stages, timed them and the chain again, and took the other figures over from the full run. ``make synth`` was run a third time on revision ``16c8aa7``, after the solver split, the lead-in time-out and the reset of the sequencer's iteration copies and of the AXI read beat. It synthesized again the units whose elaborated text changed (the sequencer, the adaptation registers, the solver and three of its arithmetic units, the AXI memory port, the engine, the chain, the CFR stages and the peak detector) and took the rest over. The table gives the summary of this third run: 6,856,099 standard cells and 337 macros over 54 units, worst setup +409.6 ps at WC, and the hold failures below unchanged. The engine's worst setup path now ends in the adaptation registers (+659.4 ps). Two units changed after that run. The CFR stage now drives its output stream from one process, which yosys proves equivalent to the synthesized text (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on each of the three elaborated stages), and the alignment unit now ignores a pass request that arrives with a start request. ``make synth`` of the released revision was run for those four units with every unit below them (``make -C syn`` with the stage and alignment ``timing.rpt`` targets). The stages map to 995 cells each against 991 with the same slack, and the alignment unit to 93,128 cells against 93,513 with +1024.5 ps of setup at WC against +1009.9 ps, so the design has 6,855,762 standard cells. The table gives these figures. The engine, the chain and the top above them were not timed again. Every other unit keeps its name, which is derived from its elaborated text, and so is the unit of the third run.
 
 ==============================  =========  ========  ========  =======  ========  =======
 unit                            instances  cells     WC setup  WC hold  BC setup  BC hold
@@ -1439,7 +1439,7 @@ unit                            instances  cells     WC setup  WC hold  BC setup
 crb_dfe_top (glue)              1          408       1833.3    4.0      1868.4    10.8
 crb_tx_chain                    4          181       409.6     2.6      1063.0    -2.3
 crb_duc                         4          3,255     1039.5    21.7     1063.0    21.2
-crb_cfr_stage (3 variants)      4 each     991       1158.6    2.6      1575.8    -2.3
+crb_cfr_stage (3 variants)      4 each     995       1158.6    2.6      1575.8    -2.3
 crb_cfr_cancel (3 variants)     4 each     7,561     1107.9    -30.0    1519.4    -30.0
 crb_dpd_actuator                4          5,053     1043.7    2.6      1679.3    12.1
 crb_out_cond                    4          20,780    409.6     21.2     1185.8    21.1
@@ -1449,7 +1449,7 @@ crb_axi_mem                     1          3,215     1494.1    23.3     1706.5  
 crb_timing                      1          31        1794.4    23.4     1851.2    21.8
 crb_adapt_engine                1          4,613     659.4     2.6      1067.3    1.1
 crb_capture                     1          18,568    1259.7    2.6      1698.1    7.5
-crb_align                       1          93,513    1009.9    2.6      1724.9    12.1
+crb_align                       1          93,128    1024.5    2.6      1725.5    12.1
 crb_corr_accum                  1          77,011    1140.3    2.6      1659.5    1.1
 crb_solver                      1          63,796    1409.5    2.6      1686.8    12.1
 crb_lut_synth                   1          42,128    797.2     21.2     1382.0    21.1
@@ -1459,7 +1459,7 @@ crb_stats                       1          20,979    412.2     22.3     1194.9  
 crb_protect                     1          2,259     1072.4    2.6      1502.5    12.1
 ==============================  =========  ========  ========  =======  ========  =======
 
-A unit's slack covers every unit below it. The largest modules without a row of their own are ``crb_duc_carrier`` (16 instances, 112,382 cells), ``crb_cfr_peak_detect`` (12, 35,178), ``crb_cfr_pulse_gen`` (96, 16,024), ``crb_dpd_branch`` (48, 16,303) and ``crb_accum_lane`` (64, 8,820). The whole design has 6,856,099 standard cells and 337 memory macros over 54 units (6,856,186 in the second run and 6,856,522 over 51 units in the full run, where each stage and its cancellation logic were mapped together).
+A unit's slack covers every unit below it. The largest modules without a row of their own are ``crb_duc_carrier`` (16 instances, 112,382 cells), ``crb_cfr_peak_detect`` (12, 35,178), ``crb_cfr_pulse_gen`` (96, 16,024), ``crb_dpd_branch`` (48, 16,303) and ``crb_accum_lane`` (64, 8,820). The whole design has 6,855,762 standard cells and 337 memory macros over 54 units (6,856,099 in the third run, 6,856,186 in the second run and 6,856,522 over 51 units in the full run, where each stage and its cancellation logic were mapped together).
 
 Synthesis of the 51 units of the full run took 99.8 minutes of run time in total, the longest being ``crb_duc_carrier`` at 17.5 minutes, and no run used more than 0.6 GB. The 22 timing runs took 45.5 minutes, the longest being the adaptation engine at 14.2 minutes and 7.1 GB, and a chain took 5.8 minutes and 6.6 GB. Elaboration and the split take 16 s and 7 s. With two runs at a time the full run took 74 minutes of wall-clock time on the shared machine, which was loaded by other builds and, for the last hour, by two layout runs. The second run took 13 minutes.
 

@@ -84,7 +84,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
 | the reduced top's synthesized netlist (2,709,095 cells, 73 macros) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
 | the reduced top's netlist from X in Icarus through reset, then APB reads, an AXI read and carrier beats | every control output known after reset | every control output known and every answer as specified, in three runs of 0.70 to 0.87 million cells, because the whole netlist needs about 25 GB to compile; the second chain is in no run | `make gls-top-x` |
-| setup slack before placement, whole shipped design, slow corner | positive | at least 409.6 ps in every unit; 6,856,099 cells and 337 macros over 54 units (timed on revision `16c8aa7`; the synthesis of `babb317` gives the same 54 units and cell counts) | `make synth` |
+| setup slack before placement, whole shipped design, slow corner | positive | at least 409.6 ps in every unit; 6,855,762 cells and 337 macros over 54 units (timed on revision `16c8aa7`, with the CFR stages and the alignment unit synthesized and timed again on the released revision; the own logic of every other unit is unchanged since) | `make synth` |
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis; after layout the same kind of path has +23.8 ps (`crb_cfr_mem_port`) and, in the earlier layout run, +20.2 ps (`crb_cfr_cancel`); the pulse generators' macro paths were never routed | `make synth`, `make pnr` |
 | layout of every unit of at most 60,000 cells with the units below it (37 units; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC | every unit in scope routed, no violation, positive slack | last run (revision `babb317`): 7 of 37 routed with no router violation and positive slack at both corners; none of the eight largest finished detailed routing (one killed for memory, seven stopped), 7 were stopped at the deadline and 2 by hand before it (the capture grid, and `crb_adapt_seq`, which had first failed in pin placement), 13 were not started; the earlier run had routed 12 units, among them the CFR cancellation unit with its delay-line macro (worst hold +14.1 ps at BC); the 13 larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
 

@@ -218,7 +218,7 @@ The run before it, on the netlists of revision `f7adb87` with `crb_cfr_cancel` m
 
 #### Units above the scope
 
-These units are not laid out on this machine (cells with every unit below them, from the last synthesis).
+These units are not laid out on this machine. Cells are counted with every unit below them, from the third synthesis run with the CFR stages and the alignment unit synthesized again on the released revision (verification chapter, Synthesis and pre-placement timing).
 
 | unit | cells | macros |
 | --- | --- | --- |
@@ -227,16 +227,16 @@ These units are not laid out on this machine (cells with every unit below them, 
 | crb_protect | 95,499 | 0 |
 | crb_duc_carrier | 122,404 | 0 |
 | crb_solver | 132,184 | 3 |
-| crb_cfr_stage (977f4d7891) | 172,229 | 10 |
-| crb_cfr_stage (a2bf050945) | 172,229 | 10 |
-| crb_cfr_stage (b352628f1d) | 172,229 | 10 |
+| crb_cfr_stage (ebab61eabd) | 172,233 | 10 |
+| crb_cfr_stage (db7a35096d) | 172,233 | 10 |
+| crb_cfr_stage (774db5cb62) | 172,233 | 10 |
 | crb_dpd_actuator | 218,353 | 48 |
-| crb_align | 383,689 | 0 |
+| crb_align | 383,304 | 0 |
 | crb_duc | 492,871 | 0 |
 | crb_corr_accum | 806,299 | 6 |
-| crb_tx_chain | 1,303,090 | 78 |
-| crb_adapt_engine | 1,449,236 | 25 |
-| crb_dfe_top | 6,856,099 | 337 |
+| crb_tx_chain | 1,303,102 | 78 |
+| crb_adapt_engine | 1,448,851 | 25 |
+| crb_dfe_top | 6,855,762 | 337 |
 
 ## Limits
 
