@@ -1821,7 +1821,7 @@ Two units had outputs that depended on initial values. ``crb_axi_mem`` drove ``o
 Reduced top under the top-level harness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gls-top`` (part of ``make gls``) synthesizes the reduced top with the rules of ``make synth`` (``TOP_PARAMS`` of the reduced build, in a synthesis folder of its own) and runs tests of the top-level suite on the linked unit netlists, with the C++ harness and the reference model unchanged. Every DAC beat, every carrier ``tready``, every APB and AXI answer, ``o_irq`` and ``o_obs_chain_sel`` are compared with the model in every clock, as in the RTL suite. The netlist has 2,709,095 standard cells and 73 macros (36 fakeram7_256x32, 21 fakeregfile_128x64, 16 fakeram7_2048x39) in 54 unit netlists. The macros run on the models of ``dv/macros``.
+``make gls-top`` (part of ``make gls``) synthesizes the reduced top with the rules of ``make synth`` (``TOP_PARAMS`` of the reduced build, in a synthesis folder of its own) and runs tests of the top-level suite on the linked unit netlists, with the C++ harness and the reference model unchanged. Every DAC beat, every carrier ``tready``, every APB and AXI answer, ``o_irq`` and ``o_obs_chain_sel`` are compared with the model in every clock, as in the RTL suite. The netlist has 2,709,095 standard cells and 73 macros (36 fakeram7_256x32, 21 fakeregfile_128x64, 16 fakeram7_2048x39) in 54 unit netlists. The macros run on the models of ``dv/macros``. The netlist was synthesized before the two last RTL changes of the release, the CFR stage's single output driver (proved equivalent) and the alignment unit's refusal of a pass request that comes with a start (a case that, by reasoning, the engine does not produce), and neither ``make gls-top`` nor ``make gls-top-x`` was run again after them.
 
 Verilator does not read the primitives of the ASAP7 cell models, so Yosys builds a behavioural model of every cell from the function of its Liberty description (the RVT libraries of the slow corner, which synthesis maps to) at run time into the build folder. A single Verilator run of the whole netlist needs more memory than the machine has (its first pass passed 10 GB within 90 s), so every unit of 2,000 cells or more is verilated alone into a library (``--lib-create``), the units below it first, and ``crb_gls_top`` links them and gives the harness the unpacked-array ports of the RTL top. Verilator cannot resolve module names that contain a double underscore, so the unit copies in the build folder are named with one (``crb_dpd_mag_fb09b8c387``). The flip-flops start from random values (``--x-initial unique``), as in the RTL suite, and the simulation is two-state with zero delay.
 

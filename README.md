@@ -82,7 +82,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 83 rows: 80 killed by their tests, 2 proved equivalent with eqy, 1 waived with its reason; rows M67 to M83 were run with `dv/mutants/run_mutants.py --only`, the others in the last full run | `make mutants` |
 | line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 98.9 % lines (5,125 of 5,184), 98.0 % branches (1,838 of 1,875); 66 of 66 cover points | `make coverage` |
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
-| the reduced top's synthesized netlist (2,709,095 cells, 73 macros) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
+| the reduced top's synthesized netlist (2,709,095 cells, 73 macros, synthesized before the last two RTL changes, which the verification chapter names) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
 | the reduced top's netlist from X in Icarus through reset, then APB reads, an AXI read and carrier beats | every control output known after reset | every control output known and every answer as specified, in three runs of 0.70 to 0.87 million cells, because the whole netlist needs about 25 GB to compile; the second chain is in no run | `make gls-top-x` |
 | setup slack before placement, whole shipped design, slow corner | positive | at least 409.6 ps in every unit; 6,855,762 cells and 337 macros over 54 units (timed on revision `16c8aa7`, with the CFR stages and the alignment unit synthesized and timed again on the released revision; the own logic of every other unit is unchanged since) | `make synth` |
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis; after layout the same kind of path has +23.8 ps (`crb_cfr_mem_port`) and, in the earlier layout run, +20.2 ps (`crb_cfr_cancel`); the pulse generators' macro paths were never routed | `make synth`, `make pnr` |
