@@ -428,7 +428,9 @@ withdrawal, and since the sequencer has left the iteration by then, that
 iteration is not counted. The capture, alignment, accumulator and solver
 units have no abort of their own, so DRAIN waits for a running one to finish.
 An aborted iteration is not counted, raises no interrupt and does not change
-CRB_ADAPT_LAST_RESULT. The next selection starts after chain c.
+CRB_ADAPT_LAST_RESULT. The figures of a check clock in which the iteration is
+aborted are written as in any other check clock. The next selection starts
+after chain c.
 
 Observation chain select
 ~~~~~~~~~~~~~~~~~~~~~~~~

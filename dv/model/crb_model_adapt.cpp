@@ -657,6 +657,13 @@ void AdaptEngineModel::start_iteration(int c, bool capture_only) {
   switch_chain_ = c;
 }
 
+void AdaptEngineModel::write_capture_figures() {
+  capture_fig_ = cap_meas_;
+  last_capture_ = uint32_t(cap_meas_.clip_count & 0x7fff) | uint32_t(cap_meas_.uplink) << 16 |
+                  uint32_t(cap_meas_.switch_moved) << 17 | uint32_t(cap_meas_.gap) << 18 |
+                  uint32_t(cap_meas_.gate_closed) << 19;
+}
+
 void AdaptEngineModel::go_end(bool swapped, int reason) {
   state_ = SeqState::END;
   end_swapped_ = swapped;
@@ -761,6 +768,9 @@ void AdaptEngineModel::step(const EngineInputs &in) {
       if (state == SeqState::SYNTH_WAIT || state == SeqState::SYNTH || state == SeqState::SWAP ||
           check_ == CheckKind::SYNTH)
         unit_busy_until_ = -1;
+      // the figures of a check clock are written even when the iteration ends in it
+      if (state == SeqState::CHECK && check_ == CheckKind::CAPTURE) write_capture_figures();
+      if (state == SeqState::CHECK && check_ == CheckKind::ALIGN) align_res_ = align_new_;
       check_ = CheckKind::NONE;
       state_ = SeqState::DRAIN;
       last_chain_ = c;
@@ -836,10 +846,7 @@ void AdaptEngineModel::step(const EngineInputs &in) {
         const CheckKind kind = check_;
         check_ = CheckKind::NONE;
         if (kind == CheckKind::CAPTURE) {
-          capture_fig_ = cap_meas_;
-          last_capture_ = uint32_t(cap_meas_.clip_count & 0x7fff) | uint32_t(cap_meas_.uplink) << 16 |
-                          uint32_t(cap_meas_.switch_moved) << 17 | uint32_t(cap_meas_.gap) << 18 |
-                          uint32_t(cap_meas_.gate_closed) << 19;
+          write_capture_figures();
           if (capture_only_) {
             go_end(false, -1);
             break;

@@ -158,6 +158,7 @@ private:
   FitConfig fit_config() const;
   bool unit_busy() const;
   void go_end(bool swapped, int reason);
+  void write_capture_figures();
   void start_iteration(int c, bool capture_only);
   void write_register(int block, uint16_t offset, uint32_t data, uint32_t byte_mask);
   void capture_clock(const EngineInputs &in, int select);

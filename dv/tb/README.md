@@ -114,6 +114,15 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | synth_stop_convert | an enable clear, a chain reset and an adaptation reset while the synthesizer converts coefficients; the next iteration's table is compared with the model from its swap |
 | drain_readback | a capture-only capture whose chain is reset during the capture; the buffers are read through the memory port from the end of the capture on |
 | reset_capture_end | the adaptation reset set from three clocks before to two clocks after the check clock of a capture-only capture; an end inside the reset counts nothing, raises no interrupt and holds no capture |
+| engine_start_refusals | capture-only mode: RELEASE in IDLE, START of a chain that is not built, START in continuous mode and in the adaptation reset, START and RELEASE in SETTLE, LEAD_IN, CAPTURE, DRAIN and HOLD, and RELEASE in the END clock are refused, with every counter, IRQ_STATUS, LAST_RESULT and the last figures unchanged; START of a chain in chain reset (capture-only and single mode) and of a chain that is not enabled (single mode) is accepted and dropped; HOLD lasts to the clock after the RELEASE apply clock |
+| engine_setting_limits | capture-only mode with HOLDOFF and LEAD_IN at 0 and 0xFFFF, LEAD_IN_TIMEOUT at 1, at LEAD_IN and at LEAD_IN + 1, and CHECK_OFF with downlink low: SETTLE from two clocks after the START apply clock for HOLDOFF + 1 clocks, the capture from the clock after the lead-in, a time-out END in t1 + T, STATE in the last clock of the wait, `o_irq` two clocks after END, and the uplink count, LAST_RESULT and capture figures after each |
+| engine_reject_order | single mode, captures that fail several checks at once (uplink, gap and low TX power; switch moved, gap and clipping; gap, clipping and low observation power; clipping, low TX power and low peak; low observation power and gate closed; gate closed and low peak; low peak and poor alignment): the first reason of the table is counted, a capture check ahead of any alignment check; every counter, IRQ_STATUS, `o_irq`, the LAST_CAPTURE flags and LAST_ALIGN read after each |
+| engine_enable_steps | continuous mode on both chains: a chain added in SETTLE, the selected chain removed in SETTLE, LEAD_IN, CAPTURE and ACCUM, the other chain removed in CAPTURE and every chain removed in ALIGN; DRAIN from the clock after the abort clock, BUFFERS in DRAIN, nothing counted or recorded, and the next selection after the aborted chain |
+| engine_mode_switch | MODE written during an iteration: capture-only to single (the capture is held and RELEASE is taken in single mode), single to capture-only (counted as low peak, not held), single to continuous (the next chain is selected in the clock after END), continuous to single (no further iteration) and capture-only to continuous (held until RELEASE) |
+| engine_flush_edges | capture-only mode: a chain reset first seen in the last LEAD_IN clock (DRAIN of one clock), the first CAPTURE clock (DRAIN until the capture unit ends), the last two CAPTURE clocks, the END clock and the first HOLD clock (held with CAPTURED set); a full reset in the first CAPTURE clock and in END |
+| engine_flush_units | single mode: a chain reset first seen in the first and in the last clock of ALIGN, ACCUM, SOLVE, SYNTH and SWAP, each START at the strobe phase of a calibration iteration so that the marker falls in the same clock; DRAIN from the next clock with nothing counted and LAST_RESULT, LAST_CLOCKS and IRQ_STATUS kept, except in the last SWAP clock, where the swap done completes the iteration and counts it |
+| engine_check_abort | an abort in a check clock: a chain reset in the check clock of a capture-only capture, and the enable cleared for the check clocks after the capture and after the alignment; nothing counted and LAST_RESULT kept, and the figure registers read without the harness comparison and compared between the RTL and the model, which differ (a known issue) |
+| engine_fit_limits | single mode with every basis entry unused (reason 8 with NO_SIGNAL and NO_CROSS) and with all 24 entries used (three branches, powers 0 to 7) at the reset solver settings, with DIAG_FLOOR, CROSS_FLOOR, EPSILON and LAMBDA each at the largest binary32 value and with every setting zero; LAST_RESULT, LAST_ILL, the coefficients, every counter, IRQ_STATUS, LAST_CLOCKS (at most 150,000 clocks) and the LUT bank must agree |
 | align_frac_sweep, align_lag_edges, align_gains | alignment through a PA without memory: 20 fractional loop delays over the whole step with known gains, peak lags on, beyond and just inside the edges of the lag window, and inverse gains over magnitude and phase, judged against the accuracy of the Capture and alignment engines chapter |
 | align_frac_sweep_memory, align_lag_edges_memory, align_gains_memory, align_frac_sweep_wiener | the same cases through the polynomial PA and the delay sweep through the Wiener-Hammerstein PA, judged against the loop's delay and gain plus those of the PA's best linear fit |
 | stats_regs, stats_ccdf, stats_window, stats_peaks, stats_duc_sat, stats_resets, prot_power, prot_ratio, prot_ratio_full_scale, prot_burst_end, prot_burst_end_long, stats_smoke | statistics, protection and upconverter saturation counts, described in the verification chapter, section Statistics and protection at the top level |
