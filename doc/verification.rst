@@ -862,6 +862,18 @@ Test plan
        or negative, the delay equal to the chapter's arithmetic on the capture
      - top: align_refine_limit, align_refine_hollow
      - passing
+   * - START and RELEASE refused in every step that refuses them, settings
+       at their limits, the first of several rejection reasons reported, the
+       enable mask and the mode changed in each step, every basis entry unused
+       or used, solver settings at their limits, chain and full resets at the
+       first and last clock of each step, an abort in a check clock
+     - top: engine_start_refusals, engine_setting_limits, engine_reject_order,
+       engine_enable_steps, engine_mode_switch, engine_fit_limits,
+       engine_flush_edges, engine_flush_units, engine_check_abort
+     - passing
+   * - LAST_* capture figures equal to the buffers read back
+     - top: capture_figures
+     - passing
    * - 48 dBc ACLR and -38 dB NMSE within five iterations, 150,000 clocks per
        iteration, every chain
      - ``make adapt-target`` (shipped build)
