@@ -1212,6 +1212,28 @@ at a fixed seed per carrier.
        chain resets of 5 to 19 clocks with the powers of the first window
        after each read; a full reset in the middle of a window, a read that
        starts in the first clock after it and reads of every register
+   * - stats_load_reads
+     - every result register, STATUS and IRQ_STATUS read at t_e + 4, + 5 and + 6 of windows of LENGTH 1 and 2 on two constant streams, each changing across the load
+   * - stats_ccdf_thresholds
+     - thresholds at 0, 1, full scale, exactly at and one either side of a constant power, repeated, unsorted and all equal at every tap, and a tone's own sample powers as thresholds, so that samples land exactly on a threshold
+   * - stats_settings_midwindow
+     - CHAIN, TAP, DL_ONLY, LENGTH and the thresholds rewritten during a window, CMD without lane 0 and of zero, a DL_ONLY window waiting while the downlink is off
+   * - stats_tap_switch
+     - every switch from one chain and tap to another during a window
+   * - stats_short_restart
+     - LENGTH 1 and 2 held in chain reset, START or ABORT from t_e - 3 to t_e + 7
+   * - stats_sat_clear_race, stats_peak_clear_race
+     - every upconverter saturation counter and the DET, ALLOC and DROP counters of every stage cleared at consecutive phases against their events
+   * - prot_limit_edges
+     - POWER_LIMIT and FLOOR at 0 and 0xFFFFFFFF, R of 0 and 0xFFFF, silence, a zero-gain table, a trip at R 0xFFFF, the ratio alarm bypassing the actuator
+   * - prot_write_timing
+     - POWER_LIMIT, R and FLOOR written from t_e + 2 to t_e + 10, CTRL writes that are refused, go to the other chain or an RO register (no restart) or have no byte lanes or the same value (restart)
+   * - prot_alarm_races
+     - both alarms cleared at every window phase, single bits from t_e + 4 to t_e + 10, IRQ_ENABLE walked bit by bit with o_irq and CRB_IRQ_STATUS
+   * - prot_flush_dl
+     - chain reset first seen from t_e + 3 to t_e + 12, POWER_LIMIT 0 through a chain reset, a trip with the downlink off keeping the gate closed until the clear
+   * - prot_first_window
+     - the first window after a full reset, OUT_POWER read from t_e + 4 to t_e + 7
    * - stats_smoke
      - shipped build: a window at one tap of every chain, a power trip on
        chain 3 and its clear, counters read

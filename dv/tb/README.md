@@ -129,6 +129,18 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | align_refine_limit, align_refine_hollow | carriers at plus and minus 0.30 and 0.42 of the sample rate, so the correlation beats between integer lags; the delay of every capture equals the chapter's refinement worked out by the testbench from the capture, and at least two captures reach a quotient over 16 (W not positive) |
 | capture_figures | three capture-only captures with the clip level at full scale, at half the largest observation component and at zero; LAST_TX_POWER, LAST_OBS_POWER, LAST_OBS_PEAK and the clip count of LAST_CAPTURE equal the figures worked out from both buffers as read back through the memory port |
 | stats_power_carry | statistics windows of 1 to 48 beats on a near full-scale tone, so that the low half of the power sum carries out in the last beat of many windows; POWER_HI is compared with the model after each |
+| stats_load_reads | windows of 2 and 1 beats alternating between two constant streams; every results register, STATUS and IRQ_STATUS read with apply clocks t_e + 4, t_e + 5 and t_e + 6, which must return the old value up to t_e + 5 and the new one at t_e + 6, and every results register holds a different value before and after each load |
+| stats_ccdf_thresholds | thresholds at a constant sample power of 2^31 and one either side, at 0, 1, 2^31 - 1, 2^31 + 1 and full scale, repeated and unsorted, at every tap; all sixteen equal; then a periodic tone whose own sample powers are the thresholds, shuffled, so that samples meet their threshold exactly. Every window is also compared with the results the testbench works out from the model's stream at the tap |
+| stats_settings_midwindow | CHAIN, TAP, DL_ONLY, LENGTH and all thresholds rewritten during a window, with a CMD write without lane 0 and one of zero: the window ends with the settings of its START; the next START takes the new settings, and its DL_ONLY window waits while the downlink is off |
+| stats_tap_switch | every tap of every chain switched to every other one in mid-window, on tones of different frequencies per chain; the results equal those of the old selection and differ from those of the new one |
+| stats_short_restart | LENGTH 1 and 2 on a chain held in reset, so that the last beat comes at a known clock after the release; a START or an ABORT with apply clock t_e - 3 to t_e + 7: DONE rises at t_e + 6 only for commands at t_e + 6 and later, and SAMPLES shows which window was loaded |
+| stats_sat_clear_race | a square wave at gain 0xFFFF saturates every upconverter stage of every carrier; each saturation counter is cleared at six consecutive clock phases, and the value read five clocks later must equal the events at the model's ports from the clock before the clearing edge |
+| stats_peak_clear_race | the same for every peak counter, with two tones per chain 92.16 MHz apart and CFR thresholds that fall from stage to stage; allocations come once per 32 clocks or less, so further clears are aimed at them until two meet one at the clearing edge |
+| prot_limit_edges | POWER_LIMIT 0 and 0xFFFFFFFF, and FLOOR 0 and 0xFFFFFFFF with R 0, on a full-scale constant with 64- and 4,096-sample windows; both limits and R at 0 on silence and R 0 on a predistorter of zero gain, none of which trips; R 0xFFFF tripped by three branches of gain 1.99 (power gain 35.6); with that table the ratio alarm bypasses the actuator with DPD_BYPASS clear, and only while the alarm is set |
+| prot_write_timing | POWER_LIMIT, R and FLOOR moved across their trip point in both directions with apply clock t_e + 2 to t_e + 10: the alarm rises at t_e + 6 or t_e + 10 when the write applies at t_e + 4 or earlier and one window later otherwise; CTRL writes at t_e + 3 that are refused, go to the other chain or go to an RO register restart nothing, while an accepted one without byte lanes or with the same value restarts the chain |
+| prot_alarm_races | both checks tripping in every 64-sample window; a clear of both alarms in each of the 32 clocks of the window and of one alarm at t_e + 4 to t_e + 10, where only a clear at t_e + 5 keeps the power alarm and only one at t_e + 9 the ratio alarm; IRQ_ENABLE walked bit by bit, bits of chains not built included, over a mix of set alarms, with `o_irq` and CRB_IRQ_STATUS read for each |
+| prot_flush_dl | a chain reset first seen by the unit at t_e + 3 to t_e + 12, after which the power alarm rises only for t_e + 6 and later and the ratio alarm only for t_e + 10 and later; POWER_LIMIT 0 through a 300-clock chain reset, with no trip in it or on the silent windows after it and a trip at the end of the first window with output; a trip with the downlink off, which keeps the gate closed when the downlink returns until the alarm is cleared |
+| prot_first_window | the first protection window after a full reset, at the reset value of WINDOW_LOG2, starts in the first clock with `i_rst_n` high: OUT_POWER read with apply clock t_e + 4 and t_e + 5 returns 0 and at t_e + 6 and t_e + 7 the mean of the partly silent window, and the next window's mean is higher |
 
 ## Builds and runs
 
