@@ -1928,7 +1928,7 @@ Every control output was known from the first reset edge on, and every read retu
 Not run
 ~~~~~~~
 
-Simulation with delays (SDF). The reduced top under the harness runs four of the 61 tests of the reduced top-level list, on one seed each and two-state. From X, the reduced top is never simulated whole: no run holds both chains, the second chain is simulated in none, and units in different runs never meet. The X runs cover reset and 40 clocks of reads only, with no APB write, no accepted carrier beat, no strobe and no observation traffic. The shipped top is not simulated at gate level. ``crb_protect`` and ``crb_out_cond`` run 3,000 clocks only in the unit runs, because Icarus takes 0.1 to 0.5 s per clock on each of them on this machine, depending on its load.
+Simulation with delays (SDF). The reduced top under the harness runs four of the 97 tests of the reduced top-level list, on one seed each and two-state. From X, the reduced top is never simulated whole: no run holds both chains, the second chain is simulated in none, and units in different runs never meet. The X runs cover reset and 40 clocks of reads only, with no APB write, no accepted carrier beat, no strobe and no observation traffic. The shipped top is not simulated at gate level. ``crb_protect`` and ``crb_out_cond`` run 3,000 clocks only in the unit runs, because Icarus takes 0.1 to 0.5 s per clock on each of them on this machine, depending on its load.
 
 Results
 -------
