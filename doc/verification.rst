@@ -1500,7 +1500,7 @@ Synthesis of the 51 units of the full run took 99.8 minutes of run time in total
 Known failures
 ~~~~~~~~~~~~~~
 
-Hold fails at BC on 3,765 endpoints per chain (15,060 in the design), worst -2.3 ps. Every one is a register that drives a pin of a memory macro in a CFR stage directly: the pulse generator memories (-2.3 ps on the write enable), the stage delay line (-1.9 ps on the write data from the stage's input register, -1.3 ps on the write address) and the pulse software copy (-1.8 ps). The register's clock-to-output delay at BC (47.7 ps) is below the 50 ps hold time of the macro views. ``make synth`` does not repair hold, so the target fails. In layout (``make pnr``, results in the synthesis folder's README) these paths close after clock-tree synthesis, hold repair and routing in every unit that contains them and was routed: +23.8 ps at BC into the pulse software copy (``crb_cfr_mem_port``, last run), +20.2 ps from the write address register and +14.1 ps from the unit input into the delay line (``crb_cfr_cancel``, laid out without its pulse generators, earlier run). The pulse generator memories were never routed, so their paths are not closed by a routed layout.
+Hold fails at BC on 3,765 endpoints per chain (15,060 in the design), worst -2.3 ps. Every one is a register that drives a pin of a memory macro in a CFR stage directly: the pulse generator memories (-2.3 ps on the write enable), the stage delay line (-1.9 ps on the write data from the stage's input register, -1.3 ps on the write address) and the pulse software copy (-1.8 ps). The register's clock-to-output delay at BC (47.7 ps) is below the 50 ps hold time of the macro views. ``make synth`` does not repair hold, so the target fails. In layout (``make pnr``, results in the synthesis folder's README) these paths close after clock-tree synthesis, hold repair and routing in every unit that contains them: +13.5 ps at BC into the pulse memory (``crb_cfr_pulse_gen``, whose write enable paths gave the worst figure before placement), +23.8 ps into the pulse software copy (``crb_cfr_mem_port``), and +7.0 ps from the write address register and +5.9 ps from the unit input into the delay line (``crb_cfr_cancel``, laid out without its pulse generators). The assembled stages are above the layout limit and were not laid out.
 
 The cancellation unit's own timing fails hold by 30.0 ps at both corners on the 64 write data pins of the delay line. These pins are driven straight from the unit's input, so the check is the 20 ps minimum input budget against the 50 ps macro hold time. Inside the stage the same paths start at the stage's input register and miss by 1.9 ps, as listed above.
 
@@ -1509,7 +1509,7 @@ The adaptation engine (``o_obs_chain_sel``) and each chain (``o_car_tready``) ha
 Not run
 ~~~~~~~
 
-Placement and routing of every unit above the 60,000-cell scope of ``make pnr`` and of 30 of the 37 units in scope in its last run (one killed for memory, 16 stopped, 13 not started), hold repair in the assembled CFR stages, and a flat timing of the whole design.
+Placement and routing of every unit above the 60,000-cell scope of ``make pnr`` and of 19 of the 37 units in scope in its last run (one routed with a setup miss, the rest ended for memory, stopped or not started), hold repair in the assembled CFR stages, and a flat timing of the whole design.
 
 Memory macros
 -------------
@@ -2399,4 +2399,4 @@ The additions come to 18 to 19 minutes of CPU time. Both ``.ci/run`` figures abo
 Not run
 -------
 
-Layout (``make pnr``) routed 7 of the 37 units in its scope in its last run and 12 units in the run before it. Gate-level simulation covers 7 unit netlists, four top-level tests of the reduced top's netlist on one seed each, and the reduced top from X in three parts, with the second chain in none. The shipped-size closed loop runs two carrier data seeds through the polynomial PA model and one through the Wiener-Hammerstein PA model, all on one carrier plan and CFR operating point.
+Layout (``make pnr``) routed 18 of the 37 units in its scope with positive slack in its last run, which was made in two parts, and 12 units in the run before it. Gate-level simulation covers 7 unit netlists, four top-level tests of the reduced top's netlist on one seed each, and the reduced top from X in three parts, with the second chain in none. The shipped-size closed loop runs two carrier data seeds through the polynomial PA model and one through the Wiener-Hammerstein PA model, all on one carrier plan and CFR operating point.

@@ -130,67 +130,71 @@ A finished unit is not run again while its inputs are unchanged, and a failed or
 
 ### Layout results
 
-The last run was made with the rules of `make pnr` on revision `babb317` (the layout scripts as committed there, the RTL of `90c21f1`), from the unit netlists of that revision, made with the synthesis rules of `make synth`. Its 54 units are the same units, by name and so by content, as those of the RTL at the time of writing, whose later changes are in assertions, names and formatting only. Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair and without fill and tap cells, for routed units, and the synthesis count otherwise. Run time is the wall-clock time of one flow run with two threads, and peak memory is that of its largest step. The machine has 8 cores and 23 GB and was shared with a gate-level build and simulation of the reduced top, with test builds and, from 09:13, with `.ci/run`, at load averages of 15 to 26.
+The last run was made in two parts with the rules of `make pnr`, on unit netlists from `make synth` whose units in scope carry the same names, derived from their elaborated text, as those of the released RTL. Part A ran on revision `babb317` (the RTL of `90c21f1`), part B on revision `6b22115` with the settings above. Part B ran the units that part A had not routed, except the eight largest, each of which had needed 7 to 9.3 GB and more than two hours without finishing its detailed route in part A. Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair and without fill and tap cells, for routed units, and the synthesis count otherwise. Run time is the wall-clock time of one flow run with two threads, and peak memory is that of its largest step. The machine has 8 cores and 23 GB. In both parts it was shared with test builds, `.ci/run` and, in part A, a gate-level build of the reduced top, at load averages of 12 to 30.
 
-The runs were started largest first, five to seven at a time, with a deadline of 09:55 for the first seven and 10:10 for later ones. None of the large units reached the end of detailed routing. At 09:05 the kernel killed the detailed route of `crb_dpd_branch` for memory, when four detailed routes of 3.5 to 7.3 GB ran together. The detailed route of a unit of 16,000 to 23,000 cells took 7 to 9.3 GB, most likely because at 15 % utilization the core, and with it the routing and power grids, is large. To keep the two routes that were furthest on, two units were stopped at the start of detailed route, and three that were still in clock tree synthesis or global route were stopped at 09:00. The two routes that were kept could not finish before their deadline and were stopped at 09:31. The remaining units were then started smallest first, to lay out as many as possible before 10:10. `crb_adapt_seq` failed in pin placement (3,223 pins against 2,588 positions at two-track spacing), so `PLACE_PINS_ARGS` now places pins one track apart. It was run again with that setting, as were the units started after 09:53. Units started before it ran without the setting, so a new `make pnr` runs them again.
+Part A started the runs largest first, five to seven at a time, with a deadline of 09:55 for the first seven and 10:10 for later ones. None of the large units reached the end of detailed routing. The kernel killed the detailed route of `crb_dpd_branch` for memory when four detailed routes of 3.5 to 7.3 GB ran together, two units were stopped at the start of detailed route and three in clock tree synthesis or global route to free memory, and the two routes that were kept could not finish before their deadline. `crb_adapt_seq` failed in pin placement (3,223 pins against 2,588 positions at two-track spacing), which led to the one-track spacing of `PLACE_PINS_ARGS`.
 
-| unit | cells | macros | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) | peak memory (MB) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| crb_regs | 51,224 | 0 | stopped by hand at 09:00 in global route, to free memory and CPU for the runs further on; clock tree synthesis and its timing repair had completed | | no | | | | | | 109.8 | |
-| crb_stats | 44,126 | 0 | stopped by hand at 09:00 in clock tree timing repair, setup WNS -319 ps (from -845 ps) on 2,824 counter flip-flops after clock tree synthesis | | no | | | | | | 109.8 | |
-| crb_cfr_peak_detect | 35,178 | 0 | stopped by hand at 09:07 at the start of detailed route, so that the two detailed routes further on keep their memory | | no | | | | | | 115.2 | |
-| crb_protect_chain | 23,310 | 0 | stopped by hand at 09:31 in detailed route (0th iteration 80 % done with 2,067 violations, 9.3 GB), because it could not finish before its deadline of 09:55 and its memory was needed | | no | | | | | | 98.7 | |
-| crb_capture | 19,578 | 16 | stopped by hand at 09:00 after clock tree synthesis, which left -96 ps of hold at a capture buffer macro pin after repair | | no | | | | | | 108.2 | |
-| crb_solver_newton | 17,204 | 0 | stopped by hand at 09:31 in detailed route (1st optimization iteration 50 % done with 1,625 violations, 7.2 GB), because it could not finish before its deadline of 09:55 and its memory was needed | | no | | | | | | 97.2 | |
-| crb_dpd_branch | 16,303 | 4 | killed by the kernel for memory at 09:05 in detailed route (7.3 GB, first optimization iteration, 2,493 violations after the initial route) | | no | | | | | | 114.7 | |
-| crb_align_corr_lane | 16,252 | 0 | stopped by hand at 09:07 at the start of detailed route, so that the two detailed routes further on keep their memory | | no | | | | | | 46.1 | |
-| crb_cfr_pulse_gen | 16,024 | 1 | not started | | | | | | | | | |
-| crb_oc_farrow | 15,482 | 0 | not started | | | | | | | | | |
-| crb_align_farrow | 15,072 | 0 | not started | | | | | | | | | |
-| crb_regs_adapt | 14,578 | 0 | not started | | | | | | | | | |
-| crb_regs_chain | 12,455 | 0 | not started | | | | | | | | | |
-| crb_oc_correct | 11,475 | 0 | not started | | | | | | | | | |
-| crb_accum_lane | 8,820 | 0 | not started | | | | | | | | | |
-| crb_cfr_cancel (without its pulse generators) | 7,561 | 1 | not started | | | | | | | | | |
-| crb_cfr_cancel (without its pulse generators) | 7,561 | 1 | not started | | | | | | | | | |
-| crb_cfr_cancel (without its pulse generators) | 7,561 | 1 | not started | | | | | | | | | |
-| crb_stats_power | 7,187 | 0 | not started | | | | | | | | | |
-| crb_accum_basis_value | 6,867 | 0 | not started | | | | | | | | | |
-| crb_solver_fmul | 5,922 | 0 | not started | | | | | | | | | |
-| crb_solver_umul | 5,453 | 0 | stopped at the deadline of 10:10, last stage completed: global route | | no | | | | | | 23.6 | |
-| crb_duc_sincos | 5,011 | 0 | stopped at the deadline of 10:10, last stage completed: global route | | no | | | | | | 26.2 | |
-| crb_dpd_sum | 4,728 | 0 | stopped at the deadline of 10:10, last stage completed: global route | | no | | | | | | 28.2 | |
-| crb_dpd_mag | 4,104 | 0 | stopped at the deadline of 10:10, last stage completed: global route | | no | | | | | | 30.7 | |
-| crb_adapt_seq | 3,705 | 0 | failed in pin placement without PLACE_PINS_ARGS (3,223 pins, 2,588 positions); run again with pins one track apart, it placed its pins and was stopped by hand at 10:11 after detailed placement | | no | | | | | | 17.7 | |
-| crb_axi_mem | 3,215 | 0 | stopped at the deadline of 10:10, last stage completed: global route | | no | | | | | | 33.7 | |
-| crb_lut_synth_step | 2,856 | 0 | stopped at the deadline of 10:10, last stage completed: detailed route | | no | | | | | | 35.2 | |
-| crb_solver_fadd | 1,996 | 0 | stopped at the deadline of 10:10, last stage completed: finishing | | no | | | | | | 36.7 | |
-| crb_solver_fix2sf | 1,287 | 0 | 1,200.0 | 16.3 % | yes | 0 | 1203.0 | 30.9 | 1572.7 | 26.1 | 33.7 | 1,684 |
-| crb_lut_synth_conv | 783 | 0 | 611.6 | 17.2 % | yes | 0 | 1283.6 | 35.1 | 1604.8 | 28.1 | 23.1 | 1,318 |
-| crb_ram_1rw | 505 | 8 | stopped by hand at 09:36 in global placement, because its run (108 min in the earlier run) could not finish before the deadline of 10:10 | | no | | | | | | 20.9 | |
-| crb_cfr_mem_port | 684 | 1 | 2,783.4 | 16.4 % | yes | 0 | 1673.1 | 38.8 | 1791.8 | 23.8 | 27.8 | 1,338 |
-| crb_dac_port | 453 | 0 | 320.4 | 18.8 % | yes | 0 | 1669.0 | 41.7 | 1789.3 | 30.7 | 22.1 | 1,197 |
-| crb_adapt_own | 434 | 0 | 291.2 | 19.0 % | yes | 0 | 984.2 | 58.3 | 1036.6 | 38.8 | 20.9 | 1,192 |
-| crb_sat_counter | 233 | 0 | 185.9 | 17.3 % | yes | 0 | 1526.9 | 55.3 | 1714.0 | 40.1 | 17.3 | 1,150 |
-| crb_timing | 42 | 0 | 34.0 | 18.7 % | yes | 0 | 1753.5 | 41.7 | 1829.3 | 31.2 | 9.0 | 989 |
+Part B started at 10:22 with `crb_cfr_pulse_gen`, then the other units largest first, up to six runs at a time, with a deadline of 14:40. The detailed routes of units of 11,000 to 16,000 cells took 5.3 to 7.3 GB each. When five ran together beside the test builds, memory ran out: the kernel killed `crb_oc_farrow` once, and a guard that ends the youngest detailed route below 1 GB of free memory ended `crb_regs_chain` twice, `crb_oc_farrow` once more and `crb_accum_basis_value` once. `crb_regs_adapt` was held (SIGSTOP) in global route from 11:05 to 11:26 for the same reason, which its run time includes. `crb_accum_basis_value` was run again and `crb_regs_chain` a third time. At 14:10 the runs not yet started (two of the three cancellation variants and the capture grid `crb_ram_1rw`, 108 minutes in the earlier run) were left out, because none could finish before 14:40, and at 14:22 the four runs that could not finish either were stopped by hand to give the machine to `.ci/run`.
 
-Of the 37 units in scope, 7 were routed with no router violation, no unrouted net and positive setup and hold slack at both corners. `make pnr` therefore fails.
+| unit | part | cells | macros | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) | peak memory (MB) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| crb_regs | A | 51,224 | 0 | stopped by hand at 09:00 in global route, to free memory and CPU for the runs further on; clock tree synthesis and its timing repair had completed | | no | | | | | | 109.8 | |
+| crb_stats | A | 44,126 | 0 | stopped by hand at 09:00 in clock tree timing repair, setup WNS -319 ps (from -845 ps) on 2,824 counter flip-flops after clock tree synthesis | | no | | | | | | 109.8 | |
+| crb_cfr_peak_detect | A | 35,178 | 0 | stopped by hand at 09:07 at the start of detailed route, so that the two detailed routes further on keep their memory | | no | | | | | | 115.2 | |
+| crb_protect_chain | A | 23,310 | 0 | stopped by hand at 09:31 in detailed route (0th iteration 80 % done with 2,067 violations, 9.3 GB), because it could not finish before its deadline of 09:55 and its memory was needed | | no | | | | | | 98.7 | |
+| crb_capture | A | 19,578 | 16 | stopped by hand at 09:00 after clock tree synthesis, which left -96 ps of hold at a capture buffer macro pin after repair | | no | | | | | | 108.2 | |
+| crb_solver_newton | A | 17,204 | 0 | stopped by hand at 09:31 in detailed route (1st optimization iteration 50 % done with 1,625 violations, 7.2 GB), because it could not finish before its deadline of 09:55 and its memory was needed | | no | | | | | | 97.2 | |
+| crb_dpd_branch | A | 16,303 | 4 | killed by the kernel for memory at 09:05 in detailed route (7.3 GB, first optimization iteration, 2,493 violations after the initial route) | | no | | | | | | 114.7 | |
+| crb_align_corr_lane | A | 16,252 | 0 | stopped by hand at 09:07 at the start of detailed route, so that the two detailed routes further on keep their memory | | no | | | | | | 46.1 | |
+| crb_cfr_pulse_gen | B | 16,660 | 1 | 15,392.1 | 15.5 % | yes | 0 | 480.6 | 43.6 | 1690.6 | 13.5 | 87.0 | 7,173 |
+| crb_oc_farrow | B | 15,482 | 0 | killed in detailed route for memory twice (by the kernel at 11:03 at 5.7 GB, and by the memory guard at 12:31 in its second run); not run a third time, because a run takes about 75 minutes | | no | | | | | | 36.3 | |
+| crb_align_farrow | B | 15,289 | 0 | 12,567.3 | 15.3 % | yes | 0 | 346.2 | 102.8 | 1144.9 | 48.1 | 75.6 | 6,858 |
+| crb_regs_adapt | B | 15,697 | 0 | 13,642.7 | 16.1 % | yes, but setup WC slack -16.7 ps | 0 | -16.7 | 45.0 | 949.9 | 32.2 | 142.3 | 7,434 |
+| crb_regs_chain | B | 12,455 | 0 | ended in detailed route by the memory guard at 11:10 and 12:25; its third run was stopped by hand at 14:22 in global route, because it could not finish before 14:40 and the machine was needed for .ci/run | | no | | | | | | 49.7 | |
+| crb_oc_correct | B | 11,648 | 0 | 9,265.0 | 15.3 % | yes | 0 | 223.3 | 58.6 | 1093.3 | 37.5 | 54.4 | 5,399 |
+| crb_accum_lane | B | 9,091 | 0 | 7,196.8 | 15.5 % | yes | 0 | 1046.7 | 21.9 | 1706.5 | 24.8 | 40.1 | 6,111 |
+| crb_cfr_cancel (without its pulse generators) | B | 9,394 | 1 | 10,109.9 | 16.8 % | yes | 0 | 755.6 | 18.8 | 962.1 | 5.9 | 66.4 | 5,219 |
+| crb_cfr_cancel (without its pulse generators) | A, B | 7,561 | 1 | not started in either part | | | | | | | | | |
+| crb_cfr_cancel (without its pulse generators) | A, B | 7,561 | 1 | not started in either part | | | | | | | | | |
+| crb_stats_power | B | 7,489 | 0 | 5,846.7 | 15.6 % | yes | 0 | 1143.1 | 36.1 | 1726.0 | 26.6 | 86.2 | 3,736 |
+| crb_accum_basis_value | B | 6,867 | 0 | ended in detailed route by the memory guard at 12:24; run again from 13:32 and stopped at the deadline of 14:40 in detailed route | | no | | | | | | 67.8 | |
+| crb_solver_fmul | B | 6,066 | 0 | 5,134.9 | 15.5 % | yes | 0 | 493.8 | 43.5 | 1222.9 | 26.7 | 78.2 | 4,195 |
+| crb_solver_umul | B | 5,601 | 0 | 4,651.5 | 15.5 % | yes | 0 | 551.9 | 50.3 | 1238.3 | 31.6 | 67.4 | 3,612 |
+| crb_duc_sincos | B | 5,095 | 0 | 3,974.7 | 15.5 % | yes | 0 | 1251.6 | 57.2 | 1598.1 | 30.9 | 74.3 | 2,820 |
+| crb_dpd_sum | B | 5,643 | 0 | 5,338.0 | 16.8 % | yes | 0 | 1042.2 | 44.9 | 1498.3 | 28.0 | 98.8 | 4,645 |
+| crb_dpd_mag | B | 4,170 | 0 | 3,316.7 | 15.5 % | yes | 0 | 523.3 | 63.6 | 1247.7 | 30.0 | 53.0 | 5,876 |
+| crb_adapt_seq | B | 3,705 | 0 | placed its pins one track apart and was stopped at the deadline of 14:40 in detailed route (30 % of an optimization iteration, 90 violations) | | no | | | | | | 83.2 | |
+| crb_axi_mem | B | 3,215 | 0 | started at 14:03 and stopped by hand at 14:22 in global placement, because it could not finish before 14:40 and the machine was needed for .ci/run | | no | | | | | | 18.3 | |
+| crb_lut_synth_step | B | 2,856 | 0 | started at 14:06 and stopped by hand at 14:22 in floorplan, for the same reason | | no | | | | | | 13.7 | |
+| crb_solver_fadd | B | 1,996 | 0 | started at 14:08 and stopped by hand at 14:22 in floorplan, for the same reason | | no | | | | | | 9.9 | |
+| crb_solver_fix2sf | A | 1,287 | 0 | 1,200.0 | 16.3 % | yes | 0 | 1203.0 | 30.9 | 1572.7 | 26.1 | 33.7 | 1,684 |
+| crb_lut_synth_conv | A | 783 | 0 | 611.6 | 17.2 % | yes | 0 | 1283.6 | 35.1 | 1604.8 | 28.1 | 23.1 | 1,318 |
+| crb_ram_1rw | A | 505 | 8 | stopped by hand at 09:36 in global placement, because its run (108 min in the earlier run) could not finish before the deadline of 10:10; left out of part B for the same reason | | no | | | | | | 20.9 | |
+| crb_cfr_mem_port | A | 684 | 1 | 2,783.4 | 16.4 % | yes | 0 | 1673.1 | 38.8 | 1791.8 | 23.8 | 27.8 | 1,338 |
+| crb_dac_port | A | 453 | 0 | 320.4 | 18.8 % | yes | 0 | 1669.0 | 41.7 | 1789.3 | 30.7 | 22.1 | 1,197 |
+| crb_adapt_own | A | 434 | 0 | 291.2 | 19.0 % | yes | 0 | 984.2 | 58.3 | 1036.6 | 38.8 | 20.9 | 1,192 |
+| crb_sat_counter | A | 233 | 0 | 185.9 | 17.3 % | yes | 0 | 1526.9 | 55.3 | 1714.0 | 40.1 | 17.3 | 1,150 |
+| crb_timing | A | 42 | 0 | 34.0 | 18.7 % | yes | 0 | 1753.5 | 41.7 | 1829.3 | 31.2 | 9.0 | 989 |
 
-Two findings of this run bear on the next one. The counters of `crb_stats` missed setup by up to 845 ps after clock tree synthesis, with 2,824 failing endpoints, and repair had brought that to -319 ps when the run was stopped; before placement the unit meets setup, so the paths most likely grow with the distances of a core laid out at 15 % utilization. Clock tree synthesis of `crb_capture` left a hold violation of 96 ps at a pin of a capture buffer macro after repair.
+Of the 37 units in scope, 18 were routed with no router violation, no unrouted net and positive setup and hold slack at both corners, 7 in the first part and 11 in the second. `make pnr` therefore fails.
+
+Three findings bear on a next run. `crb_regs_adapt` routed with no violation but missed setup by 16.7 ps at WC, on a core laid out at 16 % utilization. In part A the counters of `crb_stats` missed setup by up to 845 ps after clock tree synthesis, with 2,824 failing endpoints, and repair had brought that to -319 ps when the run was stopped. Before placement both units meet setup, so the paths most likely grow with the distances of a sparse core. Clock tree synthesis of `crb_capture` left a hold violation of 96 ps at a pin of a capture buffer macro after repair. Memory, not the flow, stopped most of the remaining units: a detailed route at 15 % utilization takes 5 to 9 GB for 11,000 to 23,000 cells.
 
 Hold at BC on flip-flop to memory macro pins, which fails by up to 2.3 ps before placement, closes after clock tree synthesis, repair and routing wherever it was laid out:
 
 | macro | path | hold BC after routing | unit and run |
 | --- | --- | --- | --- |
-| `fakeram7_256x32`, pulse software copy | register to macro pins | +23.8 ps | `crb_cfr_mem_port`, last run |
+| `fakeregfile_128x64`, pulse memory | write register to write mask pins (worst of every path into the macro) | +13.5 ps | `crb_cfr_pulse_gen`, last run, part B |
+| `fakeram7_256x32`, pulse software copy | register to macro pins | +23.8 ps | `crb_cfr_mem_port`, last run, part A |
 | `fakeram7_256x32`, pulse software copy | request register to address and data pins | +20.6 ps | `crb_cfr_mem_port`, earlier run |
+| `fakeregfile_128x64`, stage delay line | write address register to address pins | +7.0 ps | `crb_cfr_cancel` (8a8e5ae575), last run, part B |
+| `fakeregfile_128x64`, stage delay line | unit input (the stage's sample register, 20 ps budget) to data pins | +5.9 ps | `crb_cfr_cancel` (8a8e5ae575), last run, part B |
 | `fakeregfile_128x64`, stage delay line | write address register to address pins | +20.2 ps | `crb_cfr_cancel`, earlier run |
-| `fakeregfile_128x64`, stage delay line | unit input (the stage's sample register, 20 ps budget) to data pins | +14.1 ps | `crb_cfr_cancel`, earlier run |
-| `fakeregfile_128x64`, pulse memory | write register to write enable, address and data pins | not routed | `crb_cfr_pulse_gen`, stopped in detailed route in the earlier run and not started in the last |
-| `fakeram7_256x32`, LUT banks | register to macro pins | not routed | `crb_dpd_branch`, killed in detailed route |
-| `fakeram7_2048x39`, capture buffers | register to macro pins | +35.1 ps worst hold of the grid unit alone; -96 ps left after clock tree synthesis of `crb_capture` | `crb_ram_1rw` grid, earlier run; `crb_capture`, last run |
+| `fakeregfile_128x64`, stage delay line | unit input to data pins | +14.1 ps | `crb_cfr_cancel`, earlier run |
+| `fakeram7_256x32`, LUT banks | register to macro pins | not routed | `crb_dpd_branch`, killed in detailed route in part A, not run in part B |
+| `fakeram7_2048x39`, capture buffers | register to macro pins | +35.1 ps worst hold of the grid unit alone; -96 ps left after clock tree synthesis of `crb_capture` | `crb_ram_1rw` grid, earlier run; `crb_capture`, part A |
 
-The pulse generator's global route report of the earlier run, with parasitics estimated from the global route, shows +25.1 ps hold at BC from the write registers to the data pins. That figure does not count as a pass.
+The pulse generator, whose paths into the pulse memory gave the worst hold before placement (-2.3 ps on the write enable), closes at +13.5 ps at BC and +51.4 ps at WC after routing, with the worst path into the write mask pins. The flip-flop to macro hold failure of `make synth` is therefore closed by layout in every unit that holds the CFR stage memories, but the assembled stages are not laid out.
 
 #### Earlier run
 
