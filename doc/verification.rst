@@ -2346,6 +2346,9 @@ The shipped build runs on one simulation thread. Verilator's worker threads wait
    * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, revision ``16c8aa7``
      - 24 min 11 s (134 min of CPU time)
      - no other run on the machine
+   * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, the released revision
+     - not finished when the results were written down
+     - layout runs shared the machine at load averages of 18 to 30; 23 of 25 test suites had finished, 538 passed and 0 failed, and the statistics suite, ``duc-spectrum``, coverage, the proofs and the mutants were still to run; an earlier run of the same tests failed only on the former 1,200 s wall-clock limit of lead_in_timeout_reset
    * - ``.ci/run`` from a fresh clone with an empty HOME, two cores (``taskset -c 0,1``), revision ``a72cb94``
      - 64 min 1 s
      - other builds and layout runs shared the machine and were free to use the same two cores; this revision had 77 of the 84 reduced top-level tests and 50 of the 66 mutant rows, which took 280 s and 3.9 min of CPU time more in the eight-core run (``tb-test`` and ``mutants``), so the later revision is expected near 69 min on two cores, not measured

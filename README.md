@@ -88,7 +88,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis; after layout every such path closes: +13.5 ps into the pulse memory (`crb_cfr_pulse_gen`), +23.8 ps into the pulse software copy (`crb_cfr_mem_port`) and +5.9 ps into the delay line (one of the three `crb_cfr_cancel` variants) | `make synth`, `make pnr` |
 | layout of every unit of at most 60,000 cells with the units below it (37 units; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC | every unit in scope routed, no violation, positive slack | last run, in two parts (revisions `babb317` and `6b22115`, the same unit netlists by name): 18 of 37 routed with no router violation and positive slack at both corners, among them the pulse generator and a CFR cancellation unit with their memory macros; `crb_regs_adapt` routed but missed setup by 16.7 ps at WC; none of the eight largest finished detailed routing (part A; not run in part B for their 7 to 9.3 GB and hours of detailed route), three units were ended for memory in detailed route, and the rest were stopped at or before the deadline or not started; the 13 larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
 
-`.ci/run` passed from a fresh clone with an empty HOME in 24 min 11 s on all eight cores of this machine (134 min of CPU time, revision `16c8aa7`). On two cores (`taskset -c 0,1`) it passed in one run in 64 min 1 s on revision `a72cb94`, which lacked 7 top-level tests and 16 mutant rows of the present suite (about 9 min of CPU time), while other work shared the machine; the present suite was not timed on two cores.
+`.ci/run` passed from a fresh clone with an empty HOME in 24 min 11 s on all eight cores of this machine (134 min of CPU time, revision `16c8aa7`), and the figures of tests, proofs, mutants and coverage in the table above are from that run. The released revision, with 56 more top-level runs on the reduced build, 4 more on the shipped build, 20 more statistics runs and 17 more mutant rows, was run the same way while layout runs shared the machine. When its results were written down, 23 of its 25 test suites had finished with 538 passed and 0 failed (`tb-test` 140 of 140, `tb-smoke` 10 of 10), and the statistics suite, `duc-spectrum`, coverage, the proofs and the mutants were still to run. An earlier run of the same tests failed only on the wall-clock limit of `lead_in_timeout_reset` (1,200 s, reached at a load average near 30), which is now 1,800 s. On two cores (`taskset -c 0,1`) `.ci/run` passed in one run in 64 min 1 s on revision `a72cb94`; a two-core run of the released tests was stopped after 85 minutes, when an eight-core run had shared its two cores, so the released suite was not timed on two cores.
 
 ## Known issues
 
