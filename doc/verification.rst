@@ -1260,8 +1260,8 @@ earlier run of the same list.
    * - Suite
      - Result
      - Make target
-   * - statistics and protection, reduced build (12 runs)
-     - 12 passed, 0 failed
+   * - statistics and protection, reduced build (32 runs)
+     - 32 passed, 0 failed
      - ``make stats-test``
    * - statistics and protection smoke, shipped build
      - 1 passed, 0 failed
@@ -1978,7 +1978,7 @@ Results
      - ``cfr-bound``
    * - self-checking suites, unit and top level, targets included
      - all pass
-     - 491 passed, 0 failed; the crest-factor miss is listed, not counted
+     - 571 passed, 0 failed (revision ``3ad554a``); the crest-factor miss is listed, not counted
      - ``test``
    * - proofs with their simulation twins and deliberate test bugs
      - all pass
@@ -1992,7 +1992,7 @@ Results
      - ``mutants``
    * - line and branch coverage of the RTL, and the test plan's cover points
      - 90 % each, every cover point
-     - 98.9 % of lines and 98.0 % of branches; 66 of 66 cover points
+     - 98.9 % of lines and 98.1 % of branches; 66 of 66 cover points (revision ``3ad554a``)
      - ``coverage``
    * - PAPR at 0.01 % CCDF and CFR-added EVM per carrier
      - 7.5 dB and 2.0 %
@@ -2315,15 +2315,15 @@ The figures below are those of ``make coverage`` in a run of ``.ci/run`` from a 
      - Measured
    * - lines of the RTL
      - 90 %
-     - 98.9 % (5,125 of 5,184)
+     - 98.9 % (5,140 of 5,196)
    * - branches of the RTL
      - 90 %
-     - 98.0 % (1,838 of 1,875)
+     - 98.1 % (1,840 of 1,875)
    * - cover points of the test plan
      - every one
      - 66 of 66
 
-The run was made on revision ``16c8aa7``. The cover points ``c_reject_overflow``, ``c_synth_waits_swap``, ``c_switch_in_holdoff``, ``c_lead_in_timeout``, ``c_bus_read_in_engine_reset``, ``c_refine_limit`` and ``c_refine_hollow``, which an earlier run missed, are reached by lut_overflow, synth_waits_swap, switch_holdoff, lead_in_timeout, capture_read_reset, align_refine_limit and align_refine_hollow.
+The run was made on revision ``3ad554a``. The cover points ``c_reject_overflow``, ``c_synth_waits_swap``, ``c_switch_in_holdoff``, ``c_lead_in_timeout``, ``c_bus_read_in_engine_reset``, ``c_refine_limit`` and ``c_refine_hollow``, which an earlier run missed, are reached by lut_overflow, synth_waits_swap, switch_holdoff, lead_in_timeout, capture_read_reset, align_refine_limit and align_refine_hollow.
 
 Files under 90 % are the clamp functions whose arms end in ``return`` (``crb_dpd_sum``, ``crb_duc_combiner``, ``crb_duc_halfband``, ``crb_duc_x3``, ``crb_align_farrow``), ``crb_align_apply``, whose output clamps no test takes, and ``crb_sat_counter``, whose saturation no simulation reaches.
 
@@ -2346,9 +2346,9 @@ The shipped build runs on one simulation thread. Verilator's worker threads wait
    * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, revision ``16c8aa7``
      - 24 min 11 s (134 min of CPU time)
      - no other run on the machine
-   * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, the released revision
+   * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, revision ``3ad554a``
      - not finished when the results were written down
-     - layout runs shared the machine at load averages of 18 to 30; 23 of 25 test suites had finished, 538 passed and 0 failed, and the statistics suite, ``duc-spectrum``, coverage, the proofs and the mutants were still to run; an earlier run of the same tests failed only on the former 1,200 s wall-clock limit of lead_in_timeout_reset
+     - layout runs shared the machine at load averages of 18 to 30; ``make test`` gave 571 passed and 0 failed, coverage and the proofs passed, and the mutants were still running; an earlier run of the same tests failed only on the former 1,200 s wall-clock limit of lead_in_timeout_reset
    * - ``.ci/run`` from a fresh clone with an empty HOME, two cores (``taskset -c 0,1``), revision ``a72cb94``
      - 64 min 1 s
      - other builds and layout runs shared the machine and were free to use the same two cores; this revision had 77 of the 84 reduced top-level tests and 50 of the 66 mutant rows, which took 280 s and 3.9 min of CPU time more in the eight-core run (``tb-test`` and ``mutants``), so the later revision is expected near 69 min on two cores, not measured

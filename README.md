@@ -77,10 +77,10 @@ Measured on this repository's own testbenches. Each figure names the make target
 | upconverter images and NCO spurs, RTL output | 70 dB and 90 dB below the carrier | -86.5 dBc and -113.5 dBc | `make duc-spectrum` |
 | accumulator and solver durations | 52,000 and 8,000 clocks | 49,828 and 4,933 | `make accum-unit`, `make solver-unit` |
 | alignment estimate, start to estimates | 22,000 clocks | 21,118 | `make tb-test` (assertion a_estimation_clocks) |
-| self-checking tests, unit and top level, targets included | all pass | 491 passed, 0 failed; the crest-factor miss is listed, not counted | `make test` |
-| proofs and their test bugs | all pass | 28 passed, 0 failed (four proofs, their simulation twins and test bugs) | `make formal` |
+| self-checking tests, unit and top level, targets included | all pass | 571 passed, 0 failed on the released test revision `3ad554a`; the crest-factor miss is listed, not counted | `make test` |
+| proofs and their test bugs | all pass | 28 passed, 0 failed (four proofs, their simulation twins and test bugs), revision `3ad554a` | `make formal` |
 | deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 83 rows: 80 killed by their tests, 2 proved equivalent with eqy, 1 waived with its reason; rows M67 to M83 were run with `dv/mutants/run_mutants.py --only`, the others in the last full run | `make mutants` |
-| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 98.9 % lines (5,125 of 5,184), 98.0 % branches (1,838 of 1,875); 66 of 66 cover points | `make coverage` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 98.9 % lines (5,140 of 5,196), 98.1 % branches (1,840 of 1,875); 66 of 66 cover points, revision `3ad554a` | `make coverage` |
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
 | the reduced top's synthesized netlist (2,709,095 cells, 73 macros, synthesized before the last two RTL changes, which the verification chapter names) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
 | the reduced top's netlist from X in Icarus through reset, then APB reads, an AXI read and carrier beats | every control output known after reset | every control output known and every answer as specified, in three runs of 0.70 to 0.87 million cells, because the whole netlist needs about 25 GB to compile; the second chain is in no run | `make gls-top-x` |
@@ -88,7 +88,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis; after layout every such path closes: +13.5 ps into the pulse memory (`crb_cfr_pulse_gen`), +23.8 ps into the pulse software copy (`crb_cfr_mem_port`) and +5.9 ps into the delay line (one of the three `crb_cfr_cancel` variants) | `make synth`, `make pnr` |
 | layout of every unit of at most 60,000 cells with the units below it (37 units; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC | every unit in scope routed, no violation, positive slack | last run, in two parts (revisions `babb317` and `6b22115`, the same unit netlists by name): 18 of 37 routed with no router violation and positive slack at both corners, among them the pulse generator and a CFR cancellation unit with their memory macros; `crb_regs_adapt` routed but missed setup by 16.7 ps at WC; none of the eight largest finished detailed routing (part A; not run in part B for their 7 to 9.3 GB and hours of detailed route), three units were ended for memory in detailed route, and the rest were stopped at or before the deadline or not started; the 13 larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
 
-`.ci/run` passed from a fresh clone with an empty HOME in 24 min 11 s on all eight cores of this machine (134 min of CPU time, revision `16c8aa7`), and the figures of tests, proofs, mutants and coverage in the table above are from that run. The released revision, with 56 more top-level runs on the reduced build, 4 more on the shipped build, 20 more statistics runs and 17 more mutant rows, was run the same way while layout runs shared the machine. When its results were written down, 23 of its 25 test suites had finished with 538 passed and 0 failed (`tb-test` 140 of 140, `tb-smoke` 10 of 10), and the statistics suite, `duc-spectrum`, coverage, the proofs and the mutants were still to run. An earlier run of the same tests failed only on the wall-clock limit of `lead_in_timeout_reset` (1,200 s, reached at a load average near 30), which is now 1,800 s. On two cores (`taskset -c 0,1`) `.ci/run` passed in one run in 64 min 1 s on revision `a72cb94`; a two-core run of the released tests was stopped after 85 minutes, when an eight-core run had shared its two cores, so the released suite was not timed on two cores.
+The released test revision `3ad554a` was run with `.ci/run` from a fresh clone with an empty HOME on all eight cores while layout runs shared the machine at load averages of 18 to 30. Its tests (571 passed, 0 failed), coverage and proofs in the table above come from that run. The mutant figure is that of the last full `make mutants` on revision `16c8aa7` together with runs of rows M67 to M83 alone, because the mutants of the released run had not finished when these results were written down. An earlier run of the same tests failed only on the wall-clock limit of `lead_in_timeout_reset` (1,200 s, reached at a load average near 30), which is now 1,800 s. Without other load, revision `16c8aa7` passed `.ci/run` in 24 min 11 s on all eight cores (134 min of CPU time). On two cores (`taskset -c 0,1`) `.ci/run` passed in one run in 64 min 1 s on revision `a72cb94`; a two-core run of the released tests was stopped after 85 minutes, when an eight-core run had shared its two cores, so the released suite was not timed on two cores.
 
 ## Known issues
 
