@@ -31,7 +31,7 @@ module crb_cfr_stage
   // input register, idle while invalid or flushed
   crb_pair_t                       pair_r;
   logic         [CFR_WINDOW_W-1:0] window_r;
-  crb_cfr_ctl_t                    ctl_r     [CFR_CTL_DEPTH];
+  crb_cfr_ctl_t                    ctl_r       [CFR_CTL_DEPTH];
   logic                            out_valid;
   logic                            out_valid_r;
   logic                            out_sym_r;

@@ -128,8 +128,10 @@ module crb_axi_mem
   logic               [ AXI_BURST_W-1:0] burst_r;
   logic               [     BEATS_W-1:0] beats_left_r;
   logic                                  burst_err_r;
+  logic                                  last_beat;
   logic                                  wready_r;
   logic               [  AXI_RESP_W-1:0] write_resp_r;
+  logic               [  AXI_RESP_W-1:0] worst_resp;
   logic                                  bvalid_r;
   logic               [  AXI_RESP_W-1:0] bresp_r;
 
@@ -270,7 +272,7 @@ module crb_axi_mem
       end else if (issue) begin
         addr_r <= addr_nxt;
         beats_left_r <= beats_left_r - 1'b1;
-        if (beats_left_r == BEATS_W'(1)) wready_r <= 1'b0;
+        if (last_beat) wready_r <= 1'b0;
       end
     end
   end
@@ -302,6 +304,7 @@ module crb_axi_mem
   assign credit_ok = (reserved_r != RSP_COUNT_W'(RSP_FIFO_DEPTH)) || fifo_pop;
   assign issue_read = (state_r == ST_READ) && (beats_left_r != '0) && credit_ok;
   assign issue = issue_read || w_handshake;
+  assign last_beat = beats_left_r == BEATS_W'(1);
 
   always_comb begin
     if (burst_err_r) beat_resp = AXI_RESP_SLVERR;
@@ -357,7 +360,7 @@ module crb_axi_mem
       track_r[0].resp  <= beat_resp;
       track_r[0].unit  <= dec_unit;
       track_r[0].chain <= dec_chain;
-      track_r[0].last  <= beats_left_r == BEATS_W'(1);
+      track_r[0].last  <= last_beat;
       for (int n = 1; n < TRACK_DEPTH; n++) track_r[n] <= track_r[n-1];
     end
   end
@@ -397,6 +400,8 @@ module crb_axi_mem
   end
 
   // write response, worst beat of the burst
+  assign worst_resp = (beat_r.resp > write_resp_r) ? beat_r.resp : write_resp_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       write_resp_r <= AXI_RESP_OKAY;
@@ -405,13 +410,13 @@ module crb_axi_mem
     end else begin
       if (aw_handshake) begin
         write_resp_r <= AXI_RESP_OKAY;
-      end else if (beat_r.valid && (state_r == ST_WRITE) && (beat_r.resp > write_resp_r)) begin
-        write_resp_r <= beat_r.resp;
+      end else if (beat_r.valid && (state_r == ST_WRITE)) begin
+        write_resp_r <= worst_resp;
       end
 
       if (beat_r.valid && beat_r.last && (state_r == ST_WRITE)) begin
         bvalid_r <= 1'b1;
-        bresp_r  <= (beat_r.resp > write_resp_r) ? beat_r.resp : write_resp_r;
+        bresp_r  <= worst_resp;
       end else if (b_handshake) begin
         bvalid_r <= 1'b0;
       end

@@ -127,8 +127,8 @@ module crb_regs
   logic                           irq_r;
 
   // global access
-  logic         [ APB_DATA_W-1:0] value;
-  logic         [ APB_DATA_W-1:0] mask;
+  logic         [ APB_DATA_W-1:0] current;
+  logic         [ APB_DATA_W-1:0] w1c_mask;
   logic         [ APB_DATA_W-1:0] merged;
   logic                           mapped;
   logic                           range_bad;
@@ -203,30 +203,30 @@ module crb_regs
 
   // global register image
   always_comb begin
-    value  = '0;
-    mapped = 1'b1;
+    current = '0;
+    mapped  = 1'b1;
     case (global_cmd_r.offset)
-      OFS_ID: value = CRB_ID;
-      OFS_VERSION: value = CRB_VERSION;
-      OFS_CONFIG: value = CONFIG_VALUE;
-      OFS_CTRL: value[NUM_CHAINS-1:0] = chain_reset_r;
-      OFS_OBS_CTRL: value[1:0] = obs_chain_sel_r;
-      OFS_STATUS: value[0] = i_started;
+      OFS_ID: current = CRB_ID;
+      OFS_VERSION: current = CRB_VERSION;
+      OFS_CONFIG: current = CONFIG_VALUE;
+      OFS_CTRL: current[NUM_CHAINS-1:0] = chain_reset_r;
+      OFS_OBS_CTRL: current[1:0] = obs_chain_sel_r;
+      OFS_STATUS: current[0] = i_started;
       OFS_IRQ_STATUS: begin
-        value[NUM_CHAINS-1:0] = chain_pending;
-        value[IRQ_STROBE_ERR] = strobe_err_r;
-        value[IRQ_EXT_LSB+:EXT_BLOCKS] = ext_irq;
+        current[NUM_CHAINS-1:0] = chain_pending;
+        current[IRQ_STROBE_ERR] = strobe_err_r;
+        current[IRQ_EXT_LSB+:EXT_BLOCKS] = ext_irq;
       end
       OFS_IRQ_ENABLE: begin
-        value[NUM_CHAINS-1:0] = irq_enable_chain_r;
-        value[IRQ_STROBE_ERR] = irq_enable_strobe_r;
-        value[IRQ_EXT_LSB+:EXT_BLOCKS] = irq_enable_ext_r;
+        current[NUM_CHAINS-1:0] = irq_enable_chain_r;
+        current[IRQ_STROBE_ERR] = irq_enable_strobe_r;
+        current[IRQ_EXT_LSB+:EXT_BLOCKS] = irq_enable_ext_r;
       end
       default: mapped = 1'b0;
     endcase
 
-    mask = strb_mask(global_cmd_r.strb);
-    merged = (value & ~mask) | (global_cmd_r.wdata & mask);
+    merged = apply_write(current, global_cmd_r.wdata, global_cmd_r.strb);
+    w1c_mask = strb_mask(global_cmd_r.strb);
     range_bad = (global_cmd_r.offset == OFS_OBS_CTRL) && (32'(merged[1:0]) >= NUM_CHAINS);
     access_err = !mapped || (global_cmd_r.write && range_bad);
     write_en = global_cmd_r.valid && global_cmd_r.write && !access_err;
@@ -239,7 +239,7 @@ module crb_regs
     end else begin
       global_rsp_r.valid <= global_cmd_r.valid;
       global_rsp_r.err <= global_cmd_r.valid && access_err;
-      global_rsp_r.rdata <= (global_cmd_r.valid && !global_cmd_r.write && !access_err) ? value : '0;
+      global_rsp_r.rdata <= (global_cmd_r.valid && !global_cmd_r.write && !access_err) ? current : '0;
       miss_rsp_r <= miss_r;
     end
   end
@@ -272,7 +272,7 @@ module crb_regs
       if (strobe_err_in_r) begin
         strobe_err_r <= 1'b1;
       end else if (write_en && (global_cmd_r.offset == OFS_IRQ_STATUS)
-                   && global_cmd_r.wdata[IRQ_STROBE_ERR] && mask[IRQ_STROBE_ERR]) begin
+                   && global_cmd_r.wdata[IRQ_STROBE_ERR] && w1c_mask[IRQ_STROBE_ERR]) begin
         strobe_err_r <= 1'b0;
       end
     end

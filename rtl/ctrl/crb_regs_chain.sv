@@ -112,7 +112,7 @@ module crb_regs_chain
   crb_reg_kind_t                        kind;
   logic            [   REG_INDEX_W-1:0] index;
   logic            [               1:0] sub;
-  logic            [    APB_DATA_W-1:0] value;
+  logic            [    APB_DATA_W-1:0] current;
   logic            [   CHAIN_IRQ_W-1:0] w1c_mask;
   logic            [  CFR_WINDOW_W-1:0] window_new;
   logic            [     DPD_LAG_W-1:0] lag_new;
@@ -209,36 +209,36 @@ module crb_regs_chain
 
   // read image of the addressed register
   always_comb begin
-    value = '0;
+    current = '0;
     case (kind)
-      REG_CTRL: value[0] = dpd_bypass_r;
+      REG_CTRL: current[0] = dpd_bypass_r;
       REG_STATUS: begin
-        value[0] = plan_state_r == PLAN_ARMED;
-        value[1] = o_plan_lock;
-        value[2] = i_swap_pending;
-        value[3] = i_lut_bank;
-        value[4] = i_pulse_bank;
-        value[5] = i_pulse_draining;
-        value[6] = i_flush;
-        value[7] = i_running;
-        value[8] = !i_lut_own;
+        current[0] = plan_state_r == PLAN_ARMED;
+        current[1] = o_plan_lock;
+        current[2] = i_swap_pending;
+        current[3] = i_lut_bank;
+        current[4] = i_pulse_bank;
+        current[5] = i_pulse_draining;
+        current[6] = i_flush;
+        current[7] = i_running;
+        current[8] = !i_lut_own;
       end
-      REG_IRQ_STATUS: value[CHAIN_IRQ_W-1:0] = irq_status_r;
-      REG_IRQ_ENABLE: value[CHAIN_IRQ_W-1:0] = irq_enable_r;
+      REG_IRQ_STATUS: current[CHAIN_IRQ_W-1:0] = irq_status_r;
+      REG_IRQ_ENABLE: current[CHAIN_IRQ_W-1:0] = irq_enable_r;
       REG_CAR_CTRL, REG_CAR_FREQ, REG_CAR_PHASE: begin
         for (int k = 0; k < NUM_CARRIERS; k++) begin
           if (32'(index) == k) begin
-            if (kind == REG_CAR_CTRL) value = {car_gain_r[k], 15'd0, car_enable_r[k]};
-            else if (kind == REG_CAR_FREQ) value = car_freq_r[k];
-            else value = car_phase_r[k];
+            if (kind == REG_CAR_CTRL) current = {car_gain_r[k], 15'd0, car_enable_r[k]};
+            else if (kind == REG_CAR_FREQ) current = car_freq_r[k];
+            else current = car_phase_r[k];
           end
         end
       end
       REG_CFR_THRESH, REG_CFR_CTRL: begin
         for (int s = 0; s < NUM_STAGES; s++) begin
           if (32'(index) == s) begin
-            if (kind == REG_CFR_THRESH) value[CFR_THRESH_W-1:0] = cfr_thresh_r[s];
-            else value = {23'd0, cfr_bypass_r[s], 3'd0, cfr_window_r[s]};
+            if (kind == REG_CFR_THRESH) current[CFR_THRESH_W-1:0] = cfr_thresh_r[s];
+            else current = {23'd0, cfr_bypass_r[s], 3'd0, cfr_window_r[s]};
           end
         end
       end
@@ -246,38 +246,38 @@ module crb_regs_chain
         for (int b = 0; b < NUM_BRANCHES; b++) begin
           if (32'(index) == b) begin
             if (kind == REG_DPD_TAP)
-              value = {25'd0, dpd_tap_r[b].lag, 2'd0, dpd_tap_r[b].mem_delay};
-            else value = {25'd0, i_dpd_tap_active[b].lag, 2'd0, i_dpd_tap_active[b].mem_delay};
+              current = {25'd0, dpd_tap_r[b].lag, 2'd0, dpd_tap_r[b].mem_delay};
+            else current = {25'd0, i_dpd_tap_active[b].lag, 2'd0, i_dpd_tap_active[b].mem_delay};
           end
         end
       end
-      REG_OC_DELAY: value = {18'd0, oc_cfg_r.frac_delay, 3'd0, oc_cfg_r.int_delay};
-      REG_OC_GAIN: value = {16'd0, oc_cfg_r.gain};
-      REG_OC_IQ_I: value = {oc_cfg_r.iq_iq, oc_cfg_r.iq_ii};
-      REG_OC_IQ_Q: value = {oc_cfg_r.iq_qq, oc_cfg_r.iq_qi};
-      REG_OC_DC: value = {oc_cfg_r.dc_q, oc_cfg_r.dc_i};
-      REG_OC_RAMP: value = {28'd0, oc_cfg_r.ramp_log2};
+      REG_OC_DELAY: current = {18'd0, oc_cfg_r.frac_delay, 3'd0, oc_cfg_r.int_delay};
+      REG_OC_GAIN: current = {16'd0, oc_cfg_r.gain};
+      REG_OC_IQ_I: current = {oc_cfg_r.iq_iq, oc_cfg_r.iq_ii};
+      REG_OC_IQ_Q: current = {oc_cfg_r.iq_qq, oc_cfg_r.iq_qi};
+      REG_OC_DC: current = {oc_cfg_r.dc_q, oc_cfg_r.dc_i};
+      REG_OC_RAMP: current = {28'd0, oc_cfg_r.ramp_log2};
       REG_CNT_UNDERFLOW: begin
         for (int k = 0; k < NUM_CARRIERS; k++) begin
-          if (32'(index) == k) value = cnt_underflow[k];
+          if (32'(index) == k) current = cnt_underflow[k];
         end
       end
       REG_CNT_CHAIN: begin
         for (int n = 0; n < NUM_CHAIN_COUNTERS; n++) begin
-          if (32'(index) == n) value = cnt_chain[n];
+          if (32'(index) == n) current = cnt_chain[n];
         end
       end
       REG_CNT_STAGE: begin
         for (int s = 0; s < NUM_STAGES; s++) begin
           for (int n = 0; n < NUM_STAGE_COUNTERS; n++) begin
-            if ((32'(index) == s) && (32'(sub) == n)) value = cnt_stage[s][n];
+            if ((32'(index) == s) && (32'(sub) == n)) current = cnt_stage[s][n];
           end
         end
       end
-      REG_DROPLOG_STATUS: value = {23'd0, log_overflow, 3'd0, log_count};
-      REG_DROPLOG_INDEX: value = log_rec.index;
-      REG_DROPLOG_INFO: value = {14'd0, log_rec.stage, log_rec.magnitude};
-      default: value = '0;
+      REG_DROPLOG_STATUS: current = {23'd0, log_overflow, 3'd0, log_count};
+      REG_DROPLOG_INDEX: current = log_rec.index;
+      REG_DROPLOG_INFO: current = {14'd0, log_rec.stage, log_rec.magnitude};
+      default: current = '0;
     endcase
   end
 
@@ -310,9 +310,7 @@ module crb_regs_chain
       REG_CFR_CTRL:
       range_bad = (window_new < CFR_WINDOW_W'(CFR_WINDOW_MIN))
                 || (window_new > CFR_WINDOW_W'(CFR_WINDOW_MAX));
-      REG_DPD_TAP:
-      range_bad = ($signed(lag_new) < DPD_LAG_W'(DPD_LAG_MIN)) ||
-          ($signed(lag_new) > DPD_LAG_W'(DPD_LAG_MAX));
+      REG_DPD_TAP: range_bad = !dpd_lag_in_range(lag_new);
       REG_OC_RAMP: range_bad = ramp_new > OC_RAMP_LOG2_W'(OC_RAMP_LOG2_MAX);
       default: range_bad = 1'b0;
     endcase
@@ -329,7 +327,7 @@ module crb_regs_chain
     end else begin
       rsp_r.valid <= i_cmd.valid;
       rsp_r.err   <= i_cmd.valid && access_err;
-      rsp_r.rdata <= (i_cmd.valid && !i_cmd.write && !access_err) ? value : '0;
+      rsp_r.rdata <= (i_cmd.valid && !i_cmd.write && !access_err) ? current : '0;
     end
   end
 

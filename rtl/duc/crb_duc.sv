@@ -38,6 +38,7 @@ module crb_duc
   logic              run_r;
   logic              dl_hold_r;
   logic              clear;
+  logic              pair_valid;
   crb_duc_mark_t     mark_in;
   crb_duc_mark_t     mark_r     [   LATENCY:2];
   crb_duc_mix_pair_t mix        [NUM_CARRIERS];
@@ -130,13 +131,15 @@ module crb_duc
   end
 
   // combiner
+  assign pair_valid = mark_r[LATENCY-1].valid && !flush_r;
+
   crb_duc_combiner #(
       .NUM_CARRIERS(NUM_CARRIERS)
   ) u_combiner (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_mix  (mix),
-      .i_valid(mark_r[LATENCY-1].valid && !flush_r),
+      .i_valid(pair_valid),
       .o_pair (comb_pair),
       .o_sat  (o_comb_sat)
   );
@@ -158,8 +161,7 @@ module crb_duc
       for (int k = 0; k < NUM_CARRIERS; k++) begin
         car_sat_r[k].gain <= car_sat[k].gain;
         car_sat_r[k].halfband <= car_sat[k].halfband;
-        car_sat_r[k].interp   <= (mark_r[LATENCY-1].valid && !flush_r) ?
-            interp_d_r[k][SAT_LEAD-2] : '0;
+        car_sat_r[k].interp <= pair_valid ? interp_d_r[k][SAT_LEAD-2] : '0;
       end
     end
   end

@@ -41,6 +41,7 @@ module crb_duc_carrier
   logic                                   flush_load;
   logic                                   enable_used;
   logic              [    CAR_GAIN_W-1:0] gain_used;
+  logic                                   slot_enabled;
   logic                                   open;
   logic                                   pop;
   logic                                   empty;
@@ -51,6 +52,9 @@ module crb_duc_carrier
   logic              [    CAR_GAIN_W-1:0] sample_gain_r;
   logic signed       [GAIN_PRODUCT_W-1:0] gain_i_r;
   logic signed       [GAIN_PRODUCT_W-1:0] gain_q_r;
+  crb_iq_t                                gained_nxt;
+  logic                                   gain_sat_i;
+  logic                                   gain_sat_q;
   crb_iq_t                                gained_r;
   logic                                   gain_sat_r;
   logic                                   hb_sat;
@@ -64,11 +68,13 @@ module crb_duc_carrier
   logic                                   nco_load;
   crb_duc_osc_pair_t                      osc;
 
-  function automatic crb_real_t gain_round_saturate(logic signed [GAIN_PRODUCT_W-1:0] value);
+  function automatic crb_real_t gain_round_saturate(logic signed [GAIN_PRODUCT_W-1:0] value,
+                                                    output logic sat);
     logic signed [GAIN_PRODUCT_W-1:0] rounded;
     logic signed [GAIN_ROUNDED_W-1:0] shifted;
     rounded = value + GAIN_HALF;
     shifted = GAIN_ROUNDED_W'(rounded >>> GAIN_FRAC_W);
+    sat = (shifted > SAMPLE_MAX) || (shifted < SAMPLE_MIN);
     if (shifted > SAMPLE_MAX) begin
       return crb_real_t'(SAMPLE_MAX);
     end
@@ -76,14 +82,6 @@ module crb_duc_carrier
       return crb_real_t'(SAMPLE_MIN);
     end
     return crb_real_t'(shifted);
-  endfunction
-
-  function automatic logic gain_limited(logic signed [GAIN_PRODUCT_W-1:0] value);
-    logic signed [GAIN_PRODUCT_W-1:0] rounded;
-    logic signed [GAIN_ROUNDED_W-1:0] shifted;
-    rounded = value + GAIN_HALF;
-    shifted = GAIN_ROUNDED_W'(rounded >>> GAIN_FRAC_W);
-    return (shifted > SAMPLE_MAX) || (shifted < SAMPLE_MIN);
   endfunction
 
   // local copies of the shared controls, one per filter because each drives its whole history
@@ -130,8 +128,9 @@ module crb_duc_carrier
   end
 
   // input port
-  assign open = enable_r || (i_armed && cfg_r.enable);
-  assign pop  = i_slot_valid && enable_used && !empty;
+  assign slot_enabled = i_slot_valid && enable_used;
+  assign open         = enable_r || (i_armed && cfg_r.enable);
+  assign pop          = slot_enabled && !empty;
 
   crb_duc_fifo #(
       .DEPTH(FIFO_DEPTH),
@@ -153,7 +152,7 @@ module crb_duc_carrier
     if (!i_rst_n) begin
       underflow_r <= 1'b0;
     end else begin
-      underflow_r <= i_slot_valid && enable_used && empty;
+      underflow_r <= slot_enabled && empty;
     end
   end
 
@@ -170,10 +169,14 @@ module crb_duc_carrier
     gain_q_r <= $signed({sample_r.q[SAMPLE_W-1], sample_r.q}) * $signed({1'b0, sample_gain_r});
   end
 
+  always_comb begin
+    gained_nxt.i = gain_round_saturate(gain_i_r, gain_sat_i);
+    gained_nxt.q = gain_round_saturate(gain_q_r, gain_sat_q);
+  end
+
   always_ff @(posedge i_clk) begin
-    gained_r.i <= gain_round_saturate(gain_i_r);
-    gained_r.q <= gain_round_saturate(gain_q_r);
-    gain_sat_r <= gain_limited(gain_i_r) || gain_limited(gain_q_r);
+    gained_r   <= gained_nxt;
+    gain_sat_r <= gain_sat_i || gain_sat_q;
   end
 
   // half-band, fed with zero for invalid slots

@@ -36,15 +36,20 @@ module crb_duc_halfband
   logic signed [ HB_ACC_W-1:0] group_q;
   logic signed [ HB_ACC_W-1:0] acc_i_r;
   logic signed [ HB_ACC_W-1:0] acc_q_r;
+  crb_iq_t                     even_nxt;
+  logic                        sat_i;
+  logic                        sat_q;
   crb_iq_t                     even_r;
   crb_iq_t                     odd_r;
   logic                        sat_r;
 
-  function automatic crb_real_t hb_round_saturate(logic signed [HB_ACC_W-1:0] value);
+  function automatic crb_real_t hb_round_saturate(logic signed [HB_ACC_W-1:0] value,
+                                                  output logic sat);
     logic signed [ HB_ACC_W-1:0] rounded;
     logic signed [ROUNDED_W-1:0] shifted;
     rounded = value + ROUND_HALF;
     shifted = ROUNDED_W'(rounded >>> ROUND_SHIFT);
+    sat = (shifted > SAMPLE_MAX) || (shifted < SAMPLE_MIN);
     if (shifted > SAMPLE_MAX) begin
       return crb_real_t'(SAMPLE_MAX);
     end
@@ -52,14 +57,6 @@ module crb_duc_halfband
       return crb_real_t'(SAMPLE_MIN);
     end
     return crb_real_t'(shifted);
-  endfunction
-
-  function automatic logic hb_limited(logic signed [HB_ACC_W-1:0] value);
-    logic signed [ HB_ACC_W-1:0] rounded;
-    logic signed [ROUNDED_W-1:0] shifted;
-    rounded = value + ROUND_HALF;
-    shifted = ROUNDED_W'(rounded >>> ROUND_SHIFT);
-    return (shifted > SAMPLE_MAX) || (shifted < SAMPLE_MIN);
   endfunction
 
   // input history, newest first
@@ -130,12 +127,16 @@ module crb_duc_halfband
   end
 
   // round and hold one slot
+  always_comb begin
+    even_nxt.i = hb_round_saturate(acc_i_r, sat_i);
+    even_nxt.q = hb_round_saturate(acc_q_r, sat_q);
+  end
+
   always_ff @(posedge i_clk) begin
     if (i_restart) begin
-      even_r.i <= hb_round_saturate(acc_i_r);
-      even_r.q <= hb_round_saturate(acc_q_r);
-      odd_r    <= history_r[ODD_TAP];
-      sat_r    <= hb_limited(acc_i_r) || hb_limited(acc_q_r);
+      even_r <= even_nxt;
+      odd_r  <= history_r[ODD_TAP];
+      sat_r  <= sat_i || sat_q;
     end
   end
 

@@ -33,11 +33,16 @@ module crb_duc_x3
   logic signed [ X3_SUM_W-1:0] half_q_r    [  LANES] [            2];
   logic signed [ X3_SUM_W-1:0] total_i_r   [  LANES];
   logic signed [ X3_SUM_W-1:0] total_q_r   [  LANES];
+  crb_pair_t                   pair_nxt;
+  logic        [    LANES-1:0] sat_nxt;
   crb_pair_t                   pair_r;
+  crb_event_t                  sat_r;
 
-  function automatic crb_real_t x3_saturate(logic signed [X3_SUM_W-1:0] rounded);
+  // the rounding constant is already in the last adder level
+  function automatic crb_real_t x3_saturate(logic signed [X3_SUM_W-1:0] rounded, output logic sat);
     logic signed [ROUNDED_W-1:0] shifted;
     shifted = ROUNDED_W'(rounded >>> ROUND_SHIFT);
+    sat = (shifted > SAMPLE_MAX) || (shifted < SAMPLE_MIN);
     if (shifted > SAMPLE_MAX) begin
       return crb_real_t'(SAMPLE_MAX);
     end
@@ -124,37 +129,24 @@ module crb_duc_x3
     end
   end
 
-  // saturate
-  always_ff @(posedge i_clk) begin
+  // saturate and count the saturated lanes
+  always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      pair_r[l].i <= x3_saturate(total_i_r[l]);
-      pair_r[l].q <= x3_saturate(total_q_r[l]);
+      logic sat_i;
+      logic sat_q;
+      pair_nxt[l].i = x3_saturate(total_i_r[l], sat_i);
+      pair_nxt[l].q = x3_saturate(total_q_r[l], sat_q);
+      sat_nxt[l]    = sat_i || sat_q;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    pair_r <= pair_nxt;
+    sat_r  <= crb_event_t'($countones(sat_nxt));
   end
 
   assign o_pair = pair_r;
-
-  // saturation events of the pair
-  logic       [LANES-1:0] limited;
-  crb_event_t             sat_r;
-
-  function automatic logic x3_limited(logic signed [X3_SUM_W-1:0] total);
-    logic signed [ROUNDED_W-1:0] scaled;
-    scaled = ROUNDED_W'(total >>> ROUND_SHIFT);
-    return (scaled > SAMPLE_MAX) || (scaled < SAMPLE_MIN);
-  endfunction
-
-  always_comb begin
-    for (int l = 0; l < LANES; l++) begin
-      limited[l] = x3_limited(total_i_r[l]) || x3_limited(total_q_r[l]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    sat_r <= crb_event_t'($countones(limited));
-  end
-
-  assign o_sat = sat_r;
+  assign o_sat  = sat_r;
 
 `ifndef SYNTHESIS
   a_cleared :

@@ -85,6 +85,10 @@ package crb_pkg;
     logic signed [DPD_LAG_W-1:0] lag;
   } crb_dpd_tap_t;
 
+  function automatic logic dpd_lag_in_range(logic signed [DPD_LAG_W-1:0] lag);
+    return (lag >= DPD_LAG_W'(DPD_LAG_MIN)) && (lag <= DPD_LAG_W'(DPD_LAG_MAX));
+  endfunction
+
   // output conditioner
   localparam int OC_INT_DELAY_W = 5;
   localparam int OC_FRAC_DELAY_W = 6;

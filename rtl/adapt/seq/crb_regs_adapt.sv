@@ -118,7 +118,6 @@ module crb_regs_adapt
   crb_adapt_reg_t kind;
   logic [REG_INDEX_W-1:0] index;
   logic [CHAIN_IDX_W-1:0] chain_index;
-  logic [APB_DATA_W-1:0] value;
   logic [APB_DATA_W-1:0] current;
   logic [APB_DATA_W-1:0] merged;
   logic [APB_DATA_W-1:0] status_value;
@@ -217,7 +216,6 @@ module crb_regs_adapt
       end
       default: current = '0;
     endcase
-    value = current;
   end
 
   // write merge and refusals
@@ -249,8 +247,7 @@ module crb_regs_adapt
     end else begin
       rsp_r.valid <= i_cmd.valid;
       rsp_r.err   <= i_cmd.valid && access_err;
-      if (i_cmd.valid && !i_cmd.write && !access_err && (kind != AREG_START)) rsp_r.rdata <= value;
-      else rsp_r.rdata <= '0;
+      rsp_r.rdata <= (i_cmd.valid && !i_cmd.write && !access_err) ? current : '0;
     end
   end
 

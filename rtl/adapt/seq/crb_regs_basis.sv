@@ -113,9 +113,7 @@ module crb_regs_basis
     end
     case (kind)
       BREG_BASIS: refused = 32'(branch_new) >= NUM_BRANCHES;
-      BREG_TAP:
-      refused = ($signed(lag_new) < DPD_LAG_W'(DPD_LAG_MIN)) ||
-          ($signed(lag_new) > DPD_LAG_W'(DPD_LAG_MAX));
+      BREG_TAP: refused = !dpd_lag_in_range(lag_new);
       default: refused = 1'b0;
     endcase
     access_err = (kind == BREG_NONE) || (i_cmd.write && refused);
