@@ -98,6 +98,9 @@ Test plan
    * - chain reset keeps the NCO phase relation between chains
      - top: chain_reset_phase
      - passing
+   * - each reset alone, in mid-traffic and with an access in the last clock of it or the first clock after it: the chain reset on the memory port, carrier port and interrupt, the adaptation reset on the observation port, LUT ownership, engine registers and steps, and the full reset on the capture regions, observation port, interrupt, engine steps and symbol strobe
+     - top: chain_reset_ports, adapt_reset_ports, adapt_reset_steps, reset_capture_ports, reset_engine_steps, reset_strobe_held
+     - passing
    * - paths that only the shipped build has: chains 2 and 3, carriers 2 and 3, pulse generators 2 to 7, LUT branches 3 to 11, the engine's round robin over a subset of the chains
      - shipped: shipped_carriers, shipped_cfr_generators, shipped_lut_branches, shipped_adapt_subset
      - passing

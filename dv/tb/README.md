@@ -53,6 +53,12 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | chain_reset | chain reset of each chain in mid-traffic, other chains compared throughout, every DAC port at one beat per clock |
 | chain_reset_phase | two chains with one plan and constant input stay equal to each other across chain resets of one of them |
 | chain_reset_plan | chain reset before, at and after a plan strobe with a swap pending; accesses in the first clock after the chain reset |
+| chain_reset_ports | chain reset of chain 0 with the memory port idle and under 256-beat LUT writes or pulse and LUT reads throttled to 30 %, which run through the flush with every beat OKAY; carrier `tready` low from the second clock after the setting write's apply clock to the second clock after the clearing write's, and a held beat taken in the third; DAC `tvalid` and `o_irq` (PLAN_DONE) high throughout, IN_RESET read during and after; an AXI read and write with `valid` from the last flush clock and from the first clock after it, each taken in the next clock |
+| adapt_reset_ports | the adaptation reset with chain 0 held by the engine, idle and under a stream of single-beat LUT writes: `o_obs_tready` low exactly from a + 2 to b + 1 with a beat taken in b + 2, every LUT beat that reaches the chain from a + 3 to b + 1 written and every other one refused, STATUS, LUT_SW_OWN, IRQ_STATUS and ENABLE read during it, the coefficients of a finished iteration read as zero, `o_irq` high throughout, and a capture read with `valid` in b + 1 taken in b + 2 and returning the buffer as before |
+| adapt_reset_steps | the adaptation reset in SETTLE, LEAD_IN, CAPTURE and HOLD of capture-only captures: every register of block 0x8000 and 0x9000 but CTRL and STATUS reads the same before, during and after it, BUFFERS clear, RELEASE refused afterwards, and the next capture is held |
+| reset_capture_ports | full reset at 14 points of a 64-beat capture read with observation beats offered: `o_irq`, `o_obs_chain_sel`, `o_pslverr`, `o_prdata`, `o_rvalid` and `o_bvalid` low in every reset clock after the first, no read beat in the three clocks after the reset, an observation beat taken in the second clock, and a capture read and a CRB_IRQ_STATUS read started in the first clock, the read taken in the second and returning the buffer as before the reset |
+| reset_engine_steps | full reset in ALIGN, ACCUM, SOLVE, SYNTH (after the synthesizer's first writes) and SWAP (engine swap pending) of single-mode iterations; a LUT read in the first clock after the reset, taken in the second, returns the shadow bank as the reset left it, STATUS is IDLE with SW_OWN set, the swap is dropped and a LUT write is accepted |
+| reset_strobe_held | `i_symbol_strobe` high in the last 1, 2, 3 and 4 clocks of a full reset starts no schedule; the first strobe after the reset starts it and sets the slot grid |
 | plan_midsymbol | plans armed at random points of a symbol, taken at the next strobe |
 | plan_lock | plan register and pulse writes every few clocks while the plan is locked |
 | underflow, jitter_no_underflow | pauses longer than the FIFO covers, and jitter and pauses within it |
