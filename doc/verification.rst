@@ -143,6 +143,9 @@ Test plan
    * - the last clock of a plan arm and of a swap request that still reaches a strobe
      - top: marker_edges
      - passing
+   * - requests that meet on one register, memory word or protocol state, placed in the clock that the concurrent request tables of the interface and adaptation engine chapters name, with the meeting itself checked in each case
+     - top: plan_release_write, swap_done_write, flush_plan_events, underflow_clear_race, droplog_clear_race, lut_read_swap_edge, pulse_read_flip_edge, lut_own_edge, start_state_edge, obs_select_handover, engine_end_races, setting_selection_edge, engine_swap_done_races, basis_capture_edge, check_threshold_edge, strobe_err_clear_race, capture_own_edge, capture_setting_edge
+     - passing
    * - TDD ramps of every length, output exactly zero after each down ramp
      - unit: conditioner ramps, ramp_turns, trip; top: tdd_ramp, tdd_ramp_corners, oc_trip_ramp, flush_mid_ramp
      - passing
@@ -1931,7 +1934,7 @@ Every control output was known from the first reset edge on, and every read retu
 Not run
 ~~~~~~~
 
-Simulation with delays (SDF). The reduced top under the harness runs four of the 97 tests of the reduced top-level list, on one seed each and two-state. From X, the reduced top is never simulated whole: no run holds both chains, the second chain is simulated in none, and units in different runs never meet. The X runs cover reset and 40 clocks of reads only, with no APB write, no accepted carrier beat, no strobe and no observation traffic. The shipped top is not simulated at gate level. ``crb_protect`` and ``crb_out_cond`` run 3,000 clocks only in the unit runs, because Icarus takes 0.1 to 0.5 s per clock on each of them on this machine, depending on its load.
+Simulation with delays (SDF). The reduced top under the harness runs four of the 115 tests of the reduced top-level list, on one seed each and two-state. From X, the reduced top is never simulated whole: no run holds both chains, the second chain is simulated in none, and units in different runs never meet. The X runs cover reset and 40 clocks of reads only, with no APB write, no accepted carrier beat, no strobe and no observation traffic. The shipped top is not simulated at gate level. ``crb_protect`` and ``crb_out_cond`` run 3,000 clocks only in the unit runs, because Icarus takes 0.1 to 0.5 s per clock on each of them on this machine, depending on its load.
 
 Results
 -------

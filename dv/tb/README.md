@@ -147,6 +147,24 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | prot_alarm_races | both checks tripping in every 64-sample window; a clear of both alarms in each of the 32 clocks of the window and of one alarm at t_e + 4 to t_e + 10, where only a clear at t_e + 5 keeps the power alarm and only one at t_e + 9 the ratio alarm; IRQ_ENABLE walked bit by bit, bits of chains not built included, over a mix of set alarms, with `o_irq` and CRB_IRQ_STATUS read for each |
 | prot_flush_dl | a chain reset first seen by the unit at t_e + 3 to t_e + 12, after which the power alarm rises only for t_e + 6 and later and the ratio alarm only for t_e + 10 and later; POWER_LIMIT 0 through a 300-clock chain reset, with no trip in it or on the silent windows after it and a trip at the end of the first window with output; a trip with the downlink off, which keeps the gate closed when the downlink returns until the alarm is cleared |
 | prot_first_window | the first protection window after a full reset, at the reset value of WINDOW_LOG2, starts in the first clock with `i_rst_n` high: OUT_POWER read with apply clock t_e + 4 and t_e + 5 returns 0 and at t_e + 6 and t_e + 7 the mean of the partly silent window, and the next window's mean is higher |
+| plan_release_write | a plan shadow write and a PLAN_ARM write with apply clocks from two before to two after the last clock with PLAN_LOCK, found from a calibration plan: refused up to and including the last locked clock, accepted after it, with the register read back |
+| swap_done_write | CRB_CH_DPD_TAP and CRB_CH_SWAP writes with apply clocks from two before to two after the last clock with SWAP_PENDING: refused while pending; an accepted delay write stays in the shadow set and is not copied by the swap that just ended, an accepted request makes a new swap pending |
+| flush_plan_events | a chain reset whose first flush clock falls from three before to two after the plan done of the last stage: the lock ends with the earlier of the two, once, with PLAN_DONE set; a plan arm and a swap request written during a chain reset that spans a strobe are accepted, nothing is taken or swapped in the flush, the plan is taken at the first strobe after it and the swap completes after it |
+| underflow_clear_race | an underflow in every slot of one carrier; a W1C of UNDERFLOW, a clear of its counter and a read of the counter at every phase of the slot: a bit set at the clearing edge keeps `o_irq` high, the counter holds the event of the clearing edge, and a read returns the count of its apply clock |
+| droplog_clear_race | drop log clears back to back under steady drops until four meet a record at the clearing edge; entry 0 is then that record |
+| lut_read_swap_edge | 64-beat LUT shadow reads whose beats reach the predistorter from about 30 clocks before to 30 after a swap done, on banks of different contents: beats up to two clocks before the swap done read the old shadow, later ones the bank that was active |
+| pulse_read_flip_edge | 128-beat pulse shadow reads across the bank flip of stage 0: a request in the last clock of the old bank reads the old shadow, from the flip clock on the new one |
+| lut_own_edge | LUT reads across ENABLE set (refused from the second clock after the apply clock) and cleared (answered from the third), and a 64-beat write across ENABLE set, whose beats that reach the bank before the engine owns it are written |
+| start_state_edge | capture-only captures that end in a lead-in time-out; START with apply clock in the last LEAD_IN clock and in END is refused, in the first IDLE clock accepted |
+| obs_select_handover | CRB_OBS_CTRL written while the engine drives the switch is stored and does not reach the port; the port changes in the clock after the apply clock of ENABLE set and cleared and of OBS_OVERRIDE set and cleared |
+| engine_end_races | a clear of a rejection counter, a W1C of REJECT and a counter read with apply clocks around the END of a lead-in time-out: the clear and the W1C in END keep the new count and flag, a read in END returns the old count |
+| setting_selection_edge | continuous mode on one chain without downlink; LEAD_IN_TIMEOUT and HOLDOFF written with apply clock t0 - 1 reach the visit selected in t0, and written in t0 the next visit |
+| engine_swap_done_races | single mode with START at the strobe phase of a calibration iteration; ENABLE cleared so that the withdrawal, the abort or the apply clock falls in the clock of the engine's swap done, and RESET set with the swap done in a + 1 and in a: the swap stands every time, and the iteration is counted only when the abort clock is the swap done clock or later and RESET is clear |
+| basis_capture_edge | single mode with CHECK_OFF, so that t2 = t1 = START apply clock + 3 + HOLDOFF: a BASIS entry written with apply clock t2 - 1 gets a coefficient in its iteration, one written in t2 only in the next; TAP(1) written in t2 - 1 is active after the swap of its iteration, TAP(2) written in t2 is not |
+| check_threshold_edge | single mode, TX_POWER_MIN raised to its top with apply clock one before the check clock after the capture (rejected for low power and counted) and in the check clock itself (accepted, ALIGN follows) |
+| strobe_err_clear_race | single strobes one clock off the slot grid; a W1C of STROBE_ERR with apply clock one before, at and one after the clock after the strobe error: only the clear that meets the error at its clearing edge keeps the bit, seen on `o_irq` two clocks after the apply clock |
+| capture_own_edge | single mode, 32-beat capture buffer reads across the end of the capture, where only the beat that reaches the capture unit in tf (busy before, owned by the engine from the check clock on) is answered, and across the first SOLVE clock, from which every beat is answered |
+| capture_setting_edge | capture-only mode with CHECK_OFF; the clip level dropped to 0 with apply clock t2 - 1 counts every observation sample of the capture that starts in t2 + 1, with apply clock t2 none |
 
 ## Builds and runs
 
