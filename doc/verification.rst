@@ -2227,7 +2227,7 @@ table. Both are in the known-issues list.
      - ``tb-test:capture_figures``
      - killed, 21 s
    * - M70
-     - ``crb_align.sv`` line 269
+     - ``crb_align.sv`` line 271
      - add-to-sub
      - ``tb-test:align_gains``
      - killed, 21 s
@@ -2237,7 +2237,7 @@ table. Both are in the known-issues list.
      - ``tb-test:capture_checks``
      - killed, 23 s
    * - M72
-     - ``crb_align_fine.sv`` line 158
+     - ``crb_align_fine.sv`` line 162
      - sub-to-add
      - ``tb-test:align_frac_sweep``
      - killed, 19 s

@@ -31,6 +31,7 @@ package crb_adapt_pkg;
   localparam int ALIGN_FRAC_W = 6;
   localparam int ALIGN_GAIN_W = 18;
   localparam int ALIGN_GAIN_FRAC_W = 14;
+  localparam int RHO_W = 16;
 
   // correlation accumulator
   localparam int ACC_LANES = 64;
@@ -102,7 +103,7 @@ package crb_adapt_pkg;
   } crb_cap_req_t;
 
   // alignment settings, quality threshold rho in Q0.16
-  typedef struct packed {logic [15:0] rho;} crb_align_cfg_t;
+  typedef struct packed {logic [RHO_W-1:0] rho;} crb_align_cfg_t;
 
   // alignment estimates
   typedef struct packed {

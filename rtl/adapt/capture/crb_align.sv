@@ -48,6 +48,7 @@ module crb_align
   localparam int DELAY_W = ALIGN_LAG_W + ALIGN_FRAC_W;
 
   typedef logic [CAP_WORD_ADDR_W-1:0] word_addr_t;
+  typedef logic [CAP_SAMPLE_ADDR_W-1:0] sample_addr_t;
   typedef logic [$clog2(STREAM_READS)-1:0] step_t;
 
   typedef enum logic [1:0] {
@@ -63,7 +64,7 @@ module crb_align
   logic           [       CYCLE_W-1:0] cycle_r;
   logic                                accept_start;
   logic                                accept_pass;
-  logic           [              15:0] rho_r;
+  logic           [         RHO_W-1:0] rho_r;
   logic                                peak_clear;
 
   // buffer reads
@@ -87,6 +88,7 @@ module crb_align
   logic           [CAP_RD_LATENCY-1:0] data_last_r;
   logic           [CAP_RD_LATENCY-1:0] data_stream_r;
   logic           [CAP_RD_LATENCY-1:0] data_pairs_r;
+  sample_addr_t                        first_tap;
   word_addr_t                          stream_obs_base_r;
   logic                                stream_odd_r;
 
@@ -418,9 +420,9 @@ module crb_align
     end
   end
 
+  assign first_tap = sample_addr_t'(STREAM_OBS_BASE) + sample_addr_t'(delay_lag_r);
+
   always_ff @(posedge i_clk) begin
-    logic [CAP_SAMPLE_ADDR_W-1:0] first_tap;
-    first_tap = CAP_SAMPLE_ADDR_W'(STREAM_OBS_BASE) + CAP_SAMPLE_ADDR_W'(delay_lag_r);
     if (delay_ready_r) begin
       stream_obs_base_r <= first_tap[CAP_SAMPLE_ADDR_W-1:1];
       stream_odd_r      <= first_tap[0];

@@ -43,15 +43,19 @@ module crb_align_fine
     RESULT
   } state_t;
 
+  typedef logic [RADICAND_W-1:0] radicand_t;
+  typedef logic [ROOT_W-1:0] root_t;
+  typedef logic [ROOT_REM_W-1:0] root_rem_t;
+
   state_t                         state_r;
   logic        [             4:0] step_r;
   logic        [       EXP_W-1:0] top_exp_r;
-  logic        [    METRIC_W-1:0] value_r     [3];
-  logic        [  RADICAND_W-1:0] radicand    [3];
-  logic        [      ROOT_W-1:0] root_r      [3];
-  logic        [  ROOT_REM_W-1:0] root_rem_r  [3];
-  logic        [  ROOT_REM_W-1:0] root_rem    [3];
-  logic        [  ROOT_REM_W-1:0] root_trial  [3];
+  logic        [    METRIC_W-1:0] value_r       [3];
+  radicand_t   [             2:0] radicand;
+  logic        [      ROOT_W-1:0] root_r        [3];
+  logic        [  ROOT_REM_W-1:0] root_rem_r    [3];
+  root_t       [             2:0] root_next;
+  root_rem_t   [             2:0] root_rem_next;
   logic signed [     CURVE_W-1:0] slope_r;
   logic signed [     CURVE_W-1:0] partial_r;
   logic signed [     CURVE_W-1:0] curve_r;
@@ -71,17 +75,22 @@ module crb_align_fine
   assign edge_peak = !i_refine && ((i_peak == '0) || (i_peak == LAG_LAST));
   assign divisor   = DIVIDEND_W'({curve_r, 1'b0}) << (5'(STEPS - 1) - step_r);
 
-  // square roots of the three values scaled by 2^16, two bits per step
-  always_comb begin
-    for (int k = 0; k < 3; k++) begin
-      radicand[k] = {1'b0, value_r[k], ROOT_SCALE_W'(0)};
-      root_rem[k] = {
-        ((step_r == '0) ? '0 : root_rem_r[k][ROOT_REM_W-3:0]),
-        2'(radicand[k] >> {5'(ROOT_W - 1) - step_r, 1'b0})
-      };
-      root_trial[k] = {1'b0, ((step_r == '0) ? '0 : root_r[k]), 2'b01};
-    end
+  // square roots of the three values scaled by 2^16
+  for (genvar k = 0; k < 3; k++) begin : g_radicands
+    assign radicand[k] = {1'b0, value_r[k], ROOT_SCALE_W'(0)};
   end
+
+  crb_align_sqrt_step #(
+      .ROOT_W(ROOT_W),
+      .ROOTS (3)
+  ) u_sqrt_step (
+      .i_step     (step_r),
+      .i_radicand (radicand),
+      .i_root     ({root_r[2], root_r[1], root_r[0]}),
+      .i_remainder({root_rem_r[2][ROOT_W:0], root_rem_r[1][ROOT_W:0], root_rem_r[0][ROOT_W:0]}),
+      .o_root     (root_next),
+      .o_remainder(root_rem_next)
+  );
 
   // common exponent, shifted values, their roots, slope and curvature, then q in six steps
   always_ff @(posedge i_clk) begin
@@ -145,13 +154,8 @@ module crb_align_fine
       end
       ROOT: begin
         for (int k = 0; k < 3; k++) begin
-          if (root_rem[k] >= root_trial[k]) begin
-            root_rem_r[k] <= root_rem[k] - root_trial[k];
-            root_r[k]     <= {((step_r == '0) ? '0 : root_r[k][ROOT_W-2:0]), 1'b1};
-          end else begin
-            root_rem_r[k] <= root_rem[k];
-            root_r[k]     <= {((step_r == '0) ? '0 : root_r[k][ROOT_W-2:0]), 1'b0};
-          end
+          root_r[k]     <= root_next[k];
+          root_rem_r[k] <= root_rem_next[k];
         end
       end
       SLOPE: begin

@@ -20,13 +20,12 @@ module crb_align_metric
   logic [  MAG_W-1:0] mant_im_r;
   logic [2*MAG_W-1:0] square_re_r;
   logic [2*MAG_W-1:0] square_im_r;
+  int                 length;
 
   // exponent
+  assign length = bit_length(64'(i_abs_re | i_abs_im));
+
   always_ff @(posedge i_clk) begin
-    logic [ABS_W-1:0] joined;
-    int length;
-    joined = i_abs_re | i_abs_im;
-    length = bit_length(64'(joined));
     exp_r[1] <= (length > MAG_W) ? EXP_W'(length - MAG_W) : '0;
     abs_re_r <= i_abs_re;
     abs_im_r <= i_abs_im;

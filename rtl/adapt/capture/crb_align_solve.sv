@@ -8,7 +8,7 @@ module crb_align_solve
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_start,
-    input  logic        [           15:0] i_rho,
+    input  logic        [      RHO_W-1:0] i_rho,
     input  logic signed [    CROSS_W-1:0] i_cross_re,
     input  logic signed [    CROSS_W-1:0] i_cross_im,
     input  logic        [POWER_SUM_W-1:0] i_tx_power,
@@ -24,7 +24,6 @@ module crb_align_solve
   localparam int NORM_W = 22;
   localparam int OPERAND_W = 24;
   localparam int PRODUCT_W = 2 * OPERAND_W;
-  localparam int RHO_W = 16;
   localparam int QUOTIENT_W = 19;
   localparam int REMAINDER_W = PRODUCT_W - 3;
   localparam int RADICAND_W = 36;
@@ -89,17 +88,20 @@ module crb_align_solve
   logic      [     NORM_W-1:0] cross_im_r;
   logic      [     NORM_W-1:0] tx_power_r;
   logic      [     NORM_W-1:0] obs_power_r;
+  logic      [    CROSS_W-1:0] joined;
+  int                          norm_length;
 
   product_t                    accumulator_r;
   logic      [  OPERAND_W-1:0] operand_a;
   logic      [  OPERAND_W-1:0] operand_b;
   product_t                    product_next;
-  product_t                    square_re_r;
-  product_t                    square_im_r;
+  // the two squares of |c|^2, later of |g|^2, shared for area
+  product_t                    power_term_re_r;
+  product_t                    power_term_im_r;
   product_t                    denominator_r;
   product_t                    numerator_re_r;
   product_t                    numerator_im_r;
-  product_t                    cross_r;
+  product_t                    power_product_r;
 
   product_t                    rho_sum;
   product_t                    threshold_r;
@@ -107,6 +109,7 @@ module crb_align_solve
   logic                        quality_low_r;
 
   product_t                    numerator;
+  // shared by the divide and both square roots for area
   logic      [REMAINDER_W-1:0] remainder_r;
   logic      [  REMAINDER_W:0] trial_remainder;
   logic      [ QUOTIENT_W-1:0] quotient_r;
@@ -122,8 +125,6 @@ module crb_align_solve
   logic      [ RADICAND_W-1:0] radicand;
   logic      [ RADICAND_W-1:0] gain_power_r;
   logic      [     ROOT_W-1:0] root_r;
-  logic      [ ROOT_REM_W-1:0] root_remainder;
-  logic      [ ROOT_REM_W-1:0] root_trial;
   logic      [     ROOT_W-1:0] root_next;
   logic      [ ROOT_REM_W-1:0] root_remainder_next;
   logic      [     ROOT_W-1:0] root_gain_r;
@@ -204,22 +205,30 @@ module crb_align_solve
       (operand_b[5'(OPERAND_W-1)-step_r] ? PRODUCT_W'(operand_a) : '0);
 
   // rho times px py from the low bit up, the bits shifted out kept as sticky
-  assign rho_sum = ((step_r == '0) ? '0 : accumulator_r) + (i_rho[step_r[3:0]] ? cross_r : '0);
+  assign rho_sum = ((step_r == '0) ? '0 : accumulator_r) + (i_rho[step_r[3:0]] ? power_product_r : '0);
 
   // restoring divide of numerator 2^15 by the denominator
   assign numerator = (op_r == OP_DIVIDE_IM) ? numerator_im_r : numerator_re_r;
   assign trial_remainder = {remainder_r, (step_r <= 5'd4) ? numerator[6'(5'd4-step_r)] : 1'b0};
   assign rounded = ((QUOTIENT_W + 1)'(quotient_r) + 1'b1) >> 1;
 
-  // square root two bits per step
+  // square root of |g|^2, then of the observation peak
   assign radicand = (op_r == OP_ROOT_PEAK) ? RADICAND_W'(i_obs_peak) : gain_power_r;
-  assign root_remainder = {
-    ((step_r == '0) ? '0 : remainder_r[ROOT_REM_W-3:0]),
-    2'(radicand >> {5'(ROOT_W - 1) - step_r, 1'b0})
-  };
-  assign root_trial = {1'b0, ((step_r == '0) ? '0 : root_r), 2'b01};
-  assign root_remainder_next = (root_remainder >= root_trial) ? root_remainder - root_trial : root_remainder;
-  assign root_next = {((step_r == '0) ? '0 : root_r[ROOT_W-2:0]), root_remainder >= root_trial};
+
+  crb_align_sqrt_step #(
+      .ROOT_W(ROOT_W)
+  ) u_sqrt_step (
+      .i_step     (step_r),
+      .i_radicand (radicand),
+      .i_root     (root_r),
+      .i_remainder(remainder_r[ROOT_W:0]),
+      .o_root     (root_next),
+      .o_remainder(root_remainder_next)
+  );
+
+  // normalizing shift of the four sums
+  assign joined = abs_re_r | abs_im_r | CROSS_W'(i_tx_power) | CROSS_W'(i_obs_power);
+  assign norm_length = bit_length(64'(joined));
 
   assign bound = (PRODUCT_W - 14)'(accumulator_r >> 14) + (PRODUCT_W - 14)'(2);
 
@@ -231,13 +240,7 @@ module crb_align_solve
         negative_re_r <= i_cross_re[CROSS_W-1];
         negative_im_r <= i_cross_im[CROSS_W-1];
       end
-      OP_NORM: begin
-        logic [CROSS_W-1:0] joined;
-        int length;
-        joined = abs_re_r | abs_im_r | CROSS_W'(i_tx_power) | CROSS_W'(i_obs_power);
-        length = bit_length(64'(joined));
-        shift_r <= (length > NORM_W) ? SHIFT_W'(length - NORM_W) : '0;
-      end
+      OP_NORM:        shift_r <= (norm_length > NORM_W) ? SHIFT_W'(norm_length - NORM_W) : '0;
       OP_SHIFT: begin
         cross_re_r  <= NORM_W'(abs_re_r >> shift_r);
         cross_im_r  <= NORM_W'(abs_im_r >> shift_r);
@@ -249,16 +252,16 @@ module crb_align_solve
         accumulator_r <= product_next;
         if (last_step) begin
           case (op_r)
-            OP_SQUARE_RE, OP_GAIN_RE: square_re_r <= product_next;
-            OP_SQUARE_IM, OP_GAIN_IM: square_im_r <= product_next;
+            OP_SQUARE_RE, OP_GAIN_RE: power_term_re_r <= product_next;
+            OP_SQUARE_IM, OP_GAIN_IM: power_term_im_r <= product_next;
             OP_NUMERATOR_RE: numerator_re_r <= product_next;
             OP_NUMERATOR_IM: numerator_im_r <= product_next;
-            OP_CROSS: cross_r <= product_next;
+            OP_CROSS: power_product_r <= product_next;
             default: ;
           endcase
         end
       end
-      OP_DENOMINATOR: denominator_r <= square_re_r + square_im_r;
+      OP_DENOMINATOR: denominator_r <= power_term_re_r + power_term_im_r;
       OP_RHO: begin
         accumulator_r <= rho_sum >> 1;
         sticky_r      <= (step_r == '0) ? rho_sum[0] : (sticky_r || rho_sum[0]);
@@ -301,7 +304,7 @@ module crb_align_solve
           gain_sat_r <= limit_re_r || limit_im_r;
         end
       end
-      OP_GAIN_POWER:  gain_power_r <= RADICAND_W'(square_re_r + square_im_r);
+      OP_GAIN_POWER:  gain_power_r <= RADICAND_W'(power_term_re_r + power_term_im_r);
       OP_ROOT_GAIN, OP_ROOT_PEAK: begin
         root_r <= root_next;
         remainder_r <= REMAINDER_W'(root_remainder_next);

@@ -1,6 +1,7 @@
 module crb_align_stream
   import crb_pkg::*;
   import crb_adapt_pkg::*;
+  import crb_oc_table_pkg::*;
 (
     input  logic                              i_clk,
     input  logic                              i_rst_n,
@@ -14,37 +15,18 @@ module crb_align_stream
     output logic                              o_valid
 );
 
-  localparam int TAPS = 4;
+  localparam int TAPS = FARROW_TAPS;
   localparam int COEF_W = 16;
   localparam int WINDOW_WORDS = 3;
   localparam int FARROW_LATENCY = 4;
   localparam int LATENCY = FARROW_LATENCY + 1;
-  localparam int STEPS = 2 ** ALIGN_FRAC_W;
 
   typedef logic signed [COEF_W-1:0] coef_t;
-  typedef logic [STEPS*TAPS*COEF_W-1:0] coef_table_t;
 
-  // cubic Lagrange weights in Q2.14, floor((N_j + 48) / 96) as in the output conditioner
-  function automatic coef_table_t build_table();
-    coef_table_t table_bits;
-    int numerator[TAPS];
-    int shifted;
-    coef_t weight;
-    for (int mu = 0; mu < STEPS; mu++) begin
-      numerator[0] = -mu * (mu - 64) * (mu - 128);
-      numerator[1] = 3 * (mu + 64) * (mu - 64) * (mu - 128);
-      numerator[2] = -3 * (mu + 64) * mu * (mu - 128);
-      numerator[3] = (mu + 64) * mu * (mu - 64);
-      for (int j = 0; j < TAPS; j++) begin
-        shifted = numerator[j] + 48;
-        weight = coef_t'((shifted >= 0) ? shifted / 96 : -((95 - shifted) / 96));
-        table_bits[(mu*TAPS+j)*COEF_W+:COEF_W] = weight;
-      end
-    end
-    return table_bits;
-  endfunction
-
-  localparam coef_table_t FARROW_COEF = build_table();
+  // cubic Lagrange weights shared with the output conditioner
+  if (FARROW_STEPS != 2 ** ALIGN_FRAC_W) begin : g_table_steps
+    $error("crb_align_stream: Farrow table size does not match ALIGN_FRAC_W");
+  end
 
   crb_pair_t             window_r[  WINDOW_WORDS];
   crb_iq_t               sample  [2*WINDOW_WORDS];
@@ -90,7 +72,7 @@ module crb_align_stream
       end
     end
     for (int j = 0; j < TAPS; j++) begin
-      coef_r[j] <= FARROW_COEF[(32'(i_frac)*TAPS+j)*COEF_W+:COEF_W];
+      coef_r[j] <= FARROW_COEF[i_frac][j];
     end
   end
 

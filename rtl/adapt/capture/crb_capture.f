@@ -6,6 +6,7 @@ crb_align_corr.sv
 crb_align_metric.sv
 crb_align_peak.sv
 crb_align_refine.sv
+crb_align_sqrt_step.sv
 crb_align_fine.sv
 crb_align_farrow.sv
 crb_align_stream.sv

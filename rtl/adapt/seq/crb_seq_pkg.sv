@@ -6,7 +6,6 @@ package crb_seq_pkg;
   localparam int LUT_SAT_COUNT_W = 12;
   localparam int ITER_CLOCKS_W = 32;
   localparam int LEAD_IN_TIMEOUT_W = 24;
-  localparam int RHO_W = 16;
 
   // sequencer modes
   localparam logic [1:0] MODE_CONTINUOUS = 2'd0;
