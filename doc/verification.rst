@@ -877,6 +877,12 @@ Test plan
        engine_enable_steps, engine_mode_switch, engine_fit_limits,
        engine_flush_edges, engine_flush_units, engine_check_abort
      - passing
+   * - the coefficient store zero up to the clock before the solver's done
+       pulse and holding the solution from the done clock on, also for a
+       solution that an abort meets and that completes in DRAIN; LAST_ILL and
+       LAST_SAT written in a check clock in which the iteration is aborted
+     - top: engine_coef_store, engine_fit_check_abort
+     - passing
    * - LAST_* capture figures equal to the buffers read back
      - top: capture_figures
      - passing
@@ -1032,7 +1038,9 @@ Faults found
 A reading of the engine's RTL against its chapters found the first three
 faults below, each shown first on a scratch bench and then fixed with a
 top-level test. The mutant table found the fourth, and a new top-level test
-found the fifth, which was in the model.
+found the fifth, which was in the model. A reading of the model against the
+chapters found the last two, both in the model. The RTL follows the chapters
+in both cases.
 
 * A software swap still pending when ENABLE[c] was set went live with the
   engine's branch delays, because the chain chose the delays by the ownership
@@ -1055,6 +1063,22 @@ found the fifth, which was in the model.
   that clears RESET, which the RTL served as the adaptation chapter requires
   (capture_read_reset). The model was corrected, and the test now meets both
   edges with bursts.
+* The model filled the coefficient store one clock after the solver's done
+  pulse, and it left the store at zero when an abort met a running solution,
+  although the solver has no abort and completes in DRAIN. The adaptation
+  chapter has the store hold the solution from the clock of the done pulse
+  (engine_coef_store).
+* The model wrote the figures of a check clock in which the iteration was
+  aborted only for the capture and alignment checks. LAST_ILL and LAST_SAT of
+  an aborted solution or synthesis check were kept from the iteration before,
+  against the Abort section of the adaptation chapter
+  (engine_fit_check_abort).
+
+engine_coef_store and engine_fit_check_abort fail on the model without the
+last two corrections and pass with them. In the done clock and after the
+drain the RTL read the solution where that model read zero, and after the
+aborted check clocks it read LAST_ILL 0xC and LAST_SAT 256 where that model
+kept zero.
 
 Not run
 ~~~~~~~

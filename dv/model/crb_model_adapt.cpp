@@ -349,6 +349,8 @@ void AdaptEngineModel::reset() {
   cap_busy_ = false;
   cap_meas_ = CaptureFigures{};
   prev_select_ = 0;
+  solver_start_ = -1;
+  solver_done_ = -1;
   store_ = {};
   irq_status_ = 0;
   irq_enable_ = 0;
@@ -664,6 +666,22 @@ void AdaptEngineModel::write_capture_figures() {
                   uint32_t(cap_meas_.gate_closed) << 19;
 }
 
+// figures of a check clock, written whether the iteration goes on, is rejected or is aborted there
+void AdaptEngineModel::write_check_figures(CheckKind kind) {
+  switch (kind) {
+    case CheckKind::CAPTURE: write_capture_figures(); break;
+    case CheckKind::ALIGN: align_res_ = align_new_; break;
+    case CheckKind::SOLVE:
+      all_zero_ = true;
+      for (const SComplex &value : store_) all_zero_ = all_zero_ && value.re.exp == 0 && value.im.exp == 0;
+      last_ill_ = uint32_t(solver_.ill.pivot) | uint32_t(solver_.ill.no_cross) << 1 |
+                  uint32_t(solver_.ill.no_signal) << 2 | uint32_t(all_zero_) << 3;
+      break;
+    case CheckKind::SYNTH: last_sat_ = uint32_t(tables_.saturated) & 0xfffu; break;
+    default: break;
+  }
+}
+
 void AdaptEngineModel::go_end(bool swapped, int reason) {
   state_ = SeqState::END;
   end_swapped_ = swapped;
@@ -753,6 +771,13 @@ void AdaptEngineModel::step(const EngineInputs &in) {
     capture_clock(in, select);
   }
 
+  // The solver has no abort, so it also finishes in DRAIN. Its store reads zero from the clock after
+  // the start pulse and holds the solution from the clock of the done pulse on.
+  if (!reset_r_) {
+    if (t == solver_start_) store_ = {};
+    if (t + 1 == solver_done_) store_ = solver_.ill.any() ? std::array<SComplex, BASIS_MAX>{} : solver_.coef;
+  }
+
   // sequencer
   const SeqState state = state_;
   bool abort = false;
@@ -768,9 +793,7 @@ void AdaptEngineModel::step(const EngineInputs &in) {
       if (state == SeqState::SYNTH_WAIT || state == SeqState::SYNTH || state == SeqState::SWAP ||
           check_ == CheckKind::SYNTH)
         unit_busy_until_ = -1;
-      // the figures of a check clock are written even when the iteration ends in it
-      if (state == SeqState::CHECK && check_ == CheckKind::CAPTURE) write_capture_figures();
-      if (state == SeqState::CHECK && check_ == CheckKind::ALIGN) align_res_ = align_new_;
+      if (state == SeqState::CHECK) write_check_figures(check_);
       check_ = CheckKind::NONE;
       state_ = SeqState::DRAIN;
       last_chain_ = c;
@@ -845,8 +868,8 @@ void AdaptEngineModel::step(const EngineInputs &in) {
       case SeqState::CHECK: {
         const CheckKind kind = check_;
         check_ = CheckKind::NONE;
+        write_check_figures(kind);
         if (kind == CheckKind::CAPTURE) {
-          write_capture_figures();
           if (capture_only_) {
             go_end(false, -1);
             break;
@@ -872,7 +895,6 @@ void AdaptEngineModel::step(const EngineInputs &in) {
             unit_busy_until_ = unit_done_;
           }
         } else if (kind == CheckKind::ALIGN) {
-          align_res_ = align_new_;
           int reason = -1;
           if (checks) {
             if (uint32_t(align_res_.v_peak) < (regs_.peak_min & 0xffffu)) reason = 5;
@@ -890,6 +912,7 @@ void AdaptEngineModel::step(const EngineInputs &in) {
         } else if (kind == CheckKind::ACCUM) {
           state_ = SeqState::SOLVE;
           unit_start_ = t + 1;
+          solver_start_ = unit_start_;
           SolverConfig cfg;
           cfg.lambda = sfloat_from_bits(regs_.solver[0]);
           cfg.damp_floor = sfloat_from_bits(regs_.solver[1]);
@@ -902,18 +925,14 @@ void AdaptEngineModel::step(const EngineInputs &in) {
           solver_ = SolverModel::run(used, cfg, accum_.entry);
           unit_done_ = unit_start_ + SolverModel::duration();
           unit_busy_until_ = unit_done_ - 1;
+          solver_done_ = unit_done_;
         } else if (kind == CheckKind::SOLVE) {
-          all_zero_ = true;
-          for (const SComplex &value : store_) all_zero_ = all_zero_ && value.re.exp == 0 && value.im.exp == 0;
-          last_ill_ = uint32_t(solver_.ill.pivot) | uint32_t(solver_.ill.no_cross) << 1 |
-                      uint32_t(solver_.ill.no_signal) << 2 | uint32_t(all_zero_) << 3;
           if (solver_.ill.any() || all_zero_) {
             go_end(false, 8);
           } else {
             state_ = SeqState::SYNTH_WAIT;
           }
         } else if (kind == CheckKind::SYNTH) {
-          last_sat_ = uint32_t(tables_.saturated) & 0xfffu;
           if (uint32_t(tables_.saturated) > (regs_.sat_limit & 0xfffu)) {
             go_end(false, 9);
           } else {
@@ -936,9 +955,7 @@ void AdaptEngineModel::step(const EngineInputs &in) {
         }
         break;
       case SeqState::SOLVE:
-        if (t == unit_start_) store_ = {};
         if (t == unit_done_) {
-          store_ = solver_.ill.any() ? std::array<SComplex, BASIS_MAX>{} : solver_.coef;
           state_ = SeqState::CHECK;
           check_ = CheckKind::SOLVE;
         }
@@ -1044,6 +1061,8 @@ void AdaptEngineModel::step(const EngineInputs &in) {
     cap_meas_ = CaptureFigures{};
     unit_busy_until_ = -1;
     unit_done_ = -1;
+    solver_start_ = -1;
+    solver_done_ = -1;
     store_ = {};
     switch_chain_ = 0;
     chain_ = 0;

@@ -159,6 +159,7 @@ private:
   bool unit_busy() const;
   void go_end(bool swapped, int reason);
   void write_capture_figures();
+  void write_check_figures(CheckKind kind);
   void start_iteration(int c, bool capture_only);
   void write_register(int block, uint16_t offset, uint32_t data, uint32_t byte_mask);
   void capture_clock(const EngineInputs &in, int select);
@@ -228,6 +229,8 @@ private:
   AlignResult align_new_;
   AccumResult accum_;
   SolverResult solver_;
+  int64_t solver_start_ = -1;
+  int64_t solver_done_ = -1;
   std::array<SComplex, BASIS_MAX> store_{};
   IllFlag ill_;
   bool all_zero_ = false;

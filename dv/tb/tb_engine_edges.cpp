@@ -41,6 +41,7 @@ constexpr uint32_t MODE_CAPTURE = CRB_ADAPT_MODE_CAPTURE;
 constexpr uint32_t ALL_IRQ = CRB_ADAPT_IRQ_DONE | CRB_ADAPT_IRQ_REJECT | CRB_ADAPT_IRQ_ILL | CRB_ADAPT_IRQ_CAPTURED;
 
 constexpr uint64_t SYMBOL = 1200;
+constexpr uint64_t SOLUTION_CLOCKS = 4933;
 
 uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 uint16_t done_counter(int c) { return engine_reg(CRB_ADAPT_CNT_DONE(c)); }
@@ -113,9 +114,10 @@ private:
   std::map<uint64_t, SeqState> changes_;
 };
 
-// a register access placed in a given apply clock; the port must be idle two clocks before it
+// a register access placed in a given apply clock; the port must be idle two clocks before it. An
+// unchecked access leaves the comparison with the model's answer (op->expected) to the caller.
 std::shared_ptr<ApbOp> access_at(Env &env, bool write, uint16_t addr, uint32_t data, uint64_t clock,
-                                 const std::string &what) {
+                                 const std::string &what, bool check = true) {
   env.wait_until([&] { return env.apb_idle(); }, 100, what + ": an idle register port");
   env.check(env.cycle() + 2 <= clock, format("%s: apply clock %llu already passed", what.c_str(), (unsigned long long)clock));
   while (env.cycle() + 2 < clock) env.tick();
@@ -123,6 +125,7 @@ std::shared_ptr<ApbOp> access_at(Env &env, bool write, uint16_t addr, uint32_t d
   op->write = write;
   op->addr = addr;
   op->wdata = data;
+  op->check = check;
   env.apb_queue(op);
   env.wait_until([&] { return op->done; }, 100, what);
   env.check(op->apply_clock == clock, format("%s: applied in %llu, not %llu", what.c_str(),
@@ -1190,6 +1193,154 @@ TestRegistrar engine_flush_units("engine_flush_units", 1500000, [](Env &env) {
       }
     }
   }
+  env.monitors.clear();
+});
+
+// Single mode with the capture checks off. COEF_RE(0) read in the clock before the solver's done pulse,
+// in the done clock and five clocks after each, and after an enable clear in the middle of a solution.
+// The store must read zero before the done clock and the solution from it on, and the solver, which
+// has no abort, completes in DRAIN and leaves its solution in the store. The reads are compared with
+// the model by the test, so that every case runs before the verdict.
+TestRegistrar engine_coef_store("engine_coef_store", 1000000, [](Env &env) {
+  traffic(env);
+  const int c = CHAINS - 1;
+  env.apb_write_ok(ENGINE_HOLDOFF, 300);
+  env.apb_write_ok(ENGINE_CTRL, MODE_SINGLE | CRB_ADAPT_CTRL_CHECK_OFF);
+  env.apb_write_ok(ENGINE_ENABLE, CRB_ADAPT_ENABLE_CHAIN(c));
+  env.run(3 * SYMBOL);
+  StateLog log;
+  log.attach(env);
+
+  const uint16_t coef = uint16_t(CRB_EXT_ADAPT_COEF_BASE + CRB_ADAPT_COEF_RE(0));
+  std::vector<std::string> problems;
+  auto judge = [&](const ApbOp &op, const std::string &what) {
+    std::printf("%s: COEF_RE(0) reads %08x, model %08x\n", what.c_str(), op.rdata, op.expected.rdata);
+    if (op.slverr || op.rdata != op.expected.rdata) problems.push_back(what + ": RTL and model differ");
+  };
+
+  for (const int64_t offset : {int64_t(-1), int64_t(0)}) {
+    const std::string what = format("read at the done clock %+lld", (long long)offset);
+    const uint64_t from = ended(env);
+    const uint64_t go = write_now(env, ENGINE_START, start_word(c), what + ": START");
+    wait_state(env, SeqState::SOLVE, 120000, what + ": SOLVE");
+    const uint64_t done = log.first(SeqState::SOLVE, go) + SOLUTION_CLOCKS;
+    auto first = access_at(env, false, coef, 0, uint64_t(int64_t(done) + offset), what, false);
+    auto second = access_at(env, false, coef, 0, uint64_t(int64_t(done) + offset + 5), what + " and 5 later", false);
+    wait_ended(env, from, 60000, what + ": the end of the iteration");
+    std::printf("%s:%s\n", what.c_str(), log.trace(go).c_str());
+    env.check(log.at(done) == SeqState::SOLVE && log.at(done + 1) == SeqState::CHECK,
+              what + ": the model's solution does not end at the done clock");
+    judge(*first, what);
+    judge(*second, what + " and 5 later");
+    if (second->rdata == 0) problems.push_back(what + ": no solution in the store after the done clock");
+    if (offset < 0 && first->rdata != 0) problems.push_back(what + ": the store is not zero before the done clock");
+    if (offset == 0 && first->rdata != second->rdata)
+      problems.push_back(what + ": the store changed after the done clock");
+    env.run(3 * SYMBOL);
+  }
+
+  const std::string what = "enable cleared during SOLVE";
+  const uint64_t go = write_now(env, ENGINE_START, start_word(c), what + ": START");
+  wait_state(env, SeqState::SOLVE, 120000, what + ": SOLVE");
+  const uint64_t start = log.first(SeqState::SOLVE, go);
+  access_at(env, true, ENGINE_ENABLE, 0, start + 200, what + ": ENABLE");
+  env.wait_until([&] { return log.first(SeqState::IDLE, start) != 0; }, 2 * SOLUTION_CLOCKS, what + ": IDLE");
+  std::printf("%s:%s\n", what.c_str(), log.trace(go).c_str());
+  env.check(log.at(start + 201) == SeqState::SOLVE && log.at(start + 202) == SeqState::DRAIN,
+            what + ": the abort is not in the clock after the apply clock");
+  env.check(log.first(SeqState::IDLE, start) == start + SOLUTION_CLOCKS + 1,
+            what + ": DRAIN does not end with the solution");
+  env.run(4);
+  auto after = access_at(env, false, coef, 0, env.cycle() + 4, what + ": read after DRAIN", false);
+  judge(*after, what + ": read after DRAIN");
+  if (after->rdata == 0) problems.push_back(what + ": no solution in the store after the drain");
+  env.apb_write_ok(ENGINE_ENABLE, CRB_ADAPT_ENABLE_CHAIN(c));
+
+  std::string text;
+  for (const std::string &problem : problems) text += "\n  " + problem;
+  env.check(problems.empty(), format("%d findings on the coefficient store:%s", int(problems.size()), text.c_str()));
+  env.monitors.clear();
+});
+
+// Single mode with the capture checks off. The enable cleared so that the abort falls in the check clock
+// after the solution, with a diagonal floor that flags the solution, and in the check clock after the
+// synthesis, with a loop gain of 0.04 that saturates the table. LAST_ILL and LAST_SAT of that check
+// clock must be written as in any other check clock, and nothing may be counted.
+TestRegistrar engine_fit_check_abort("engine_fit_check_abort", 1000000, [](Env &env) {
+  traffic(env);
+  const int c = CHAINS - 1;
+  const uint16_t last_ill = engine_reg(CRB_ADAPT_LAST_ILL);
+  const uint16_t last_sat = engine_reg(CRB_ADAPT_LAST_SAT);
+  const uint16_t diag_floor = engine_reg(CRB_ADAPT_DIAG_FLOOR);
+  env.apb_write_ok(ENGINE_HOLDOFF, 300);
+  env.apb_write_ok(ENGINE_CTRL, MODE_SINGLE | CRB_ADAPT_CTRL_CHECK_OFF);
+  env.apb_write_ok(ENGINE_ENABLE, CRB_ADAPT_ENABLE_CHAIN(c));
+  env.run(3 * SYMBOL);
+  StateLog log;
+  log.attach(env);
+
+  const uint64_t from = ended(env);
+  const uint64_t calibration = write_now(env, ENGINE_START, start_word(c), "calibration START");
+  wait_ended(env, from, 200000, "the calibration iteration");
+  env.run(4);
+  std::printf("calibration:%s\n", log.trace(calibration).c_str());
+  env.check(log.first(SeqState::SOLVE, calibration) != 0 && log.first(SeqState::SYNTH, calibration) != 0,
+            "the calibration iteration did not reach the synthesis");
+  const uint64_t checks[] = {log.first(SeqState::CHECK, log.first(SeqState::SOLVE, calibration)) - calibration,
+                             log.first(SeqState::CHECK, log.first(SeqState::SYNTH, calibration)) - calibration};
+  const uint32_t ill_before = env.apb_read(last_ill);
+  const uint32_t sat_before = env.apb_read(last_sat);
+  env.check(ill_before == 0 && sat_before == 0,
+            format("the calibration left LAST_ILL %x and LAST_SAT %u, so the aborted check clocks would not show",
+                   ill_before, sat_before));
+  clear_irq(env, "calibration");
+
+  const crb::ObsConfig loop = env.obs.config();
+  std::vector<std::string> problems;
+  for (int round = 0; round < 2; round++) {
+    const bool solve = round == 0;
+    const std::string what = solve ? "enable cleared for the solution check clock"
+                                   : "enable cleared for the synthesis check clock";
+    const uint64_t check = checks[round];
+    if (solve) {
+      env.apb_write_ok(diag_floor, 0x7f000000u);
+    } else {
+      crb::ObsConfig weak = loop;
+      weak.loop_gain[c] = std::polar(0.04, 0.5);
+      env.obs.configure(weak);
+    }
+    env.apb_write_ok(ENGINE_ENABLE, CRB_ADAPT_ENABLE_CHAIN(c));
+    env.run(3 * SYMBOL);
+    const Record before = record(env, false);
+
+    const uint64_t go = write_now(env, ENGINE_START, start_word(c), what + ": START");
+    access_at(env, true, ENGINE_ENABLE, 0, go + check - 1, what + ": ENABLE");
+    env.wait_until([&] { return log.first(SeqState::IDLE, go + check) != 0; }, 20000, what + ": IDLE");
+    std::printf("%s:%s\n", what.c_str(), log.trace(go).c_str());
+    env.check(log.at(go + check) == SeqState::CHECK && log.at(go + check + 1) == SeqState::DRAIN,
+              what + ": the abort is not in the check clock");
+    env.run(4);
+    const Record after = record(env, false);
+    expect_counters(env, before, after, -1, what);
+    env.check(after.irq == before.irq && after.result == before.result,
+              format("%s: IRQ_STATUS %x, LAST_RESULT %08x after an abort", what.c_str(), after.irq, after.result));
+
+    uint32_t model = 0;
+    const uint32_t rtl = unchecked_read(env, solve ? last_ill : last_sat, &model);
+    std::printf("%s: %s reads %x, model %x\n", what.c_str(), solve ? "LAST_ILL" : "LAST_SAT", rtl, model);
+    if (rtl != model) problems.push_back(what + ": RTL and model differ");
+    const uint32_t flagged = CRB_ADAPT_ILL_NO_SIGNAL | CRB_ADAPT_ILL_ZERO;
+    if (solve && (rtl & flagged) != flagged) problems.push_back(what + ": LAST_ILL not written in the check clock");
+    if (!solve && rtl == 0) problems.push_back(what + ": LAST_SAT not written in the check clock");
+
+    if (solve) env.apb_write_ok(diag_floor, 0x37800000u);
+    else env.obs.configure(loop);
+  }
+
+  std::string text;
+  for (const std::string &problem : problems) text += "\n  " + problem;
+  env.check(problems.empty(), format("%d findings on the figures of an aborted check clock:%s",
+                                     int(problems.size()), text.c_str()));
   env.monitors.clear();
 });
 

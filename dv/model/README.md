@@ -59,9 +59,9 @@ Every unit of a chain has its model in the tree, so no stand-in is built. A unit
 
 ## Adaptation engine
 
-`AdaptEngineModel` follows the adaptation, capture and alignment, correlation accumulator and solver chapters clock by clock. The sequencer is a state machine over the codes of CRB_ADAPT_STATUS.STATE. A unit's arithmetic is done at once in the clock in which the sequencer starts it (alignment, accumulation, solution, synthesis), and its result becomes visible at the done pulse that the unit's chapter states (21,118 clocks for the alignment, 49,720 + 6 × 18 for the accumulation, 4,933 for the solution, 53 + 256 `NUM_BRANCHES` for the synthesis). The capture is stored clock by clock. `outputs()` gives the engine's ports of the current clock from the state alone (ownership, swap request and withdrawal, branch delays, the synthesizer write of the clock, `o_obs_tready`, `o_obs_chain_sel`, `o_irq`), so `DfeModel` can hand them to the chains before it steps the engine with the chains' outputs of the same clock. `reg_access()` answers a transfer of block 0 or 1 in its apply clock, and `cap_access()` a beat to a capture region in the clock in which it reaches the capture unit.
+`AdaptEngineModel` follows the adaptation, capture and alignment, correlation accumulator and solver chapters clock by clock. The sequencer is a state machine over the codes of CRB_ADAPT_STATUS.STATE. A unit's arithmetic is done at once in the clock in which the sequencer starts it (alignment, accumulation, solution, synthesis), and its result becomes visible at the done pulse that the unit's chapter states (21,118 clocks for the alignment, 49,720 + 6 × 18 for the accumulation, 4,933 for the solution, 53 + 256 `NUM_BRANCHES` for the synthesis). The capture is stored clock by clock. The units other than the synthesizer have no abort, so a solution that an abort meets still completes in DRAIN and fills the coefficient store, and the figures of a check clock are written even when the iteration is aborted in it. `outputs()` gives the engine's ports of the current clock from the state alone (ownership, swap request and withdrawal, branch delays, the synthesizer write of the clock, `o_obs_tready`, `o_obs_chain_sel`, `o_irq`), so `DfeModel` can hand them to the chains before it steps the engine with the chains' outputs of the same clock. `reg_access()` answers a transfer of block 0 or 1 in its apply clock, and `cap_access()` a beat to a capture region in the clock in which it reaches the capture unit.
 
-`DfeModel` routes APB transfers at 0x8000 and above to the blocks: 0 and 1 to the engine, 4 to `StatsModel` and 5 to `ProtectModel` (`crb_model_stats.{h,cpp}`), and 2, 3, 6 and 7 answer `pslverr`. The actuator model takes the engine's write port, ownership and withdrawal as the DPD actuator chapter gives them, and the top registers the synthesizer's write once on its way to the actuator. Capture buffer words are unknown, as the RAM is, until a capture writes them, and `read_known()` tells the testbench so.
+`DfeModel` routes APB transfers at 0x8000 and above to the blocks: 0 and 1 to the engine, 4 to `StatsModel` and 5 to `ProtectModel` (`crb_model_stats.{h,cpp}`), and 2, 3, 6 and 7 answer `pslverr`. The actuator model takes the engine's write port, ownership and withdrawal as the DPD actuator chapter gives them, and the top registers the synthesizer's write once on its way to the actuator. Capture buffer words are unknown, as the RAM is, until a capture writes them, and `read_known()` tells the testbench so. The five words of each buffer around the word due in the first clock of an adaptation reset that ends a capture are also taken as unknown, because the capture chapter does not say which of them the reset leaves written.
 
 ## Testbench models of the observation path
 
@@ -97,9 +97,9 @@ Every unit of a chain has its model in the tree, so no stand-in is built. A unit
 | rf | PA tap 0 against its fitted curve, linear taps in order, compression and phase turn at the CFR peak level, loop gain and fractional delay on tones, switch latency and settling, ADC rounding, clipping and noise, observation gap and hold |
 | adapt loop | the engine model adapting chain 0 of a reduced build over the PA model: iterations complete, and the NMSE of the PA output against the DPD input falls by at least 5 dB after every swap |
 
-## Assumptions
+## Upconverter plan rules
 
-The model takes these readings where the upconverter chapter leaves a choice.
+Three rules of the upconverter chapter are easy to get wrong in a model. The model follows them as the chapter gives them (Carrier upconverter and slot timing, sections Slot timing and Carrier plan).
 
 - The first strobe after reset marks its own slot (`o_slot_sym` in the first slot clock), so an armed plan can be taken there.
 - A taken plan's frequency word and phase offset are the values of `i_car_cfg` in the slot clock of the taking. They equal the values at the NCO load while the plan is locked.

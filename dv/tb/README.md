@@ -130,8 +130,10 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | engine_mode_switch | MODE written during an iteration: capture-only to single (the capture is held and RELEASE is taken in single mode), single to capture-only (counted as low peak, not held), single to continuous (the next chain is selected in the clock after END), continuous to single (no further iteration) and capture-only to continuous (held until RELEASE) |
 | engine_flush_edges | capture-only mode: a chain reset first seen in the last LEAD_IN clock (DRAIN of one clock), the first CAPTURE clock (DRAIN until the capture unit ends), the last two CAPTURE clocks, the END clock and the first HOLD clock (held with CAPTURED set); a full reset in the first CAPTURE clock and in END |
 | engine_flush_units | single mode: a chain reset first seen in the first and in the last clock of ALIGN, ACCUM, SOLVE, SYNTH and SWAP, each START at the strobe phase of a calibration iteration so that the marker falls in the same clock; DRAIN from the next clock with nothing counted and LAST_RESULT, LAST_CLOCKS and IRQ_STATUS kept, except in the last SWAP clock, where the swap done completes the iteration and counts it |
-| engine_check_abort | an abort in a check clock: a chain reset in the check clock of a capture-only capture, and the enable cleared for the check clocks after the capture and after the alignment; nothing counted and LAST_RESULT kept, and the figure registers read without the harness comparison and compared between the RTL and the model, which differ (a known issue) |
+| engine_check_abort | an abort in a check clock: a chain reset in the check clock of a capture-only capture, and the enable cleared for the check clocks after the capture and after the alignment; nothing counted and LAST_RESULT kept, and the figure registers read without the harness comparison and compared between the RTL and the model, which must agree |
 | engine_fit_limits | single mode with every basis entry unused (reason 8 with NO_SIGNAL and NO_CROSS) and with all 24 entries used (three branches, powers 0 to 7) at the reset solver settings, with DIAG_FLOOR, CROSS_FLOOR, EPSILON and LAMBDA each at the largest binary32 value and with every setting zero; LAST_RESULT, LAST_ILL, the coefficients, every counter, IRQ_STATUS, LAST_CLOCKS (at most 150,000 clocks) and the LUT bank must agree |
+| engine_coef_store | single mode with the capture checks off: COEF_RE(0) read in the clock before the solver's done pulse (zero), in the done clock and five clocks after each (the solution, unchanged from the done clock on); the enable cleared during SOLVE, with DRAIN lasting until the done pulse and the store holding the solution afterwards; the reads are compared with the model by the test |
+| engine_fit_check_abort | single mode with the capture checks off: the enable cleared for the check clock after the solution, with DIAG_FLOOR at 2^127 (NO_SIGNAL), and for the check clock after the synthesis, with a loop gain of 0.04 (saturated entries); LAST_ILL and LAST_SAT written in that clock, nothing counted, LAST_RESULT and IRQ_STATUS kept |
 | align_frac_sweep, align_lag_edges, align_gains | alignment through a PA without memory: 20 fractional loop delays over the whole step with known gains, peak lags on, beyond and just inside the edges of the lag window, and inverse gains over magnitude and phase, judged against the accuracy of the Capture and alignment engines chapter |
 | align_frac_sweep_memory, align_lag_edges_memory, align_gains_memory, align_frac_sweep_wiener | the same cases through the polynomial PA and the delay sweep through the Wiener-Hammerstein PA, judged against the loop's delay and gain plus those of the PA's best linear fit |
 | stats_regs, stats_ccdf, stats_window, stats_peaks, stats_duc_sat, stats_resets, prot_power, prot_ratio, prot_ratio_full_scale, prot_burst_end, prot_burst_end_long, stats_smoke | statistics, protection and upconverter saturation counts, described in the verification chapter, section Statistics and protection at the top level |
