@@ -252,9 +252,10 @@ the timing is as follows.
        Ownership is kept.
 
 A request is outstanding from the clock of ``o_swap_req[c]`` until the clock
-before ``i_swap_done[c]``. A swap done in the clock of the withdrawal has taken
-place, and the withdrawal then has no effect. ``o_swap_req[c]`` and ``o_lut_wr`` for
-chain ``c`` occur only while ``o_lut_own[c]`` is high. An ENABLE[c] that is set
+before ``i_swap_done[c]``. A swap done in the clock of the withdrawal or in
+the clock after it was decided before the withdrawal reached the actuator. It
+has taken place, and the withdrawal then has no effect. ``o_swap_req[c]`` and
+``o_lut_wr`` for chain ``c`` occur only while ``o_lut_own[c]`` is high. An ENABLE[c] that is set
 again while its release runs takes effect after the release, so
 ``o_lut_own[c]`` is low for at least one clock. ``o_lut_tap[c]`` is loaded
 with the branch delays of the iteration copy when the synthesizer starts on
@@ -423,10 +424,10 @@ capture-only mode, the engine does not hold the chain. The sequencer is in
 DRAIN from the next clock, starts no unit, requests no swap and stops the
 synthesizer, which writes nothing from the next clock on. A swap done in the
 abort clock completes the iteration instead. A swap that the actuator decided
-before the withdrawal reached it still completes one clock after the
-withdrawal, and since the sequencer has left the iteration by then, that
-iteration is not counted. The capture, alignment, accumulator and solver
-units have no abort of their own, so DRAIN waits for a running one to finish.
+before the withdrawal reached it still completes, as the ownership section
+gives, and since the sequencer has left the iteration by then, that iteration
+is not counted. The capture, alignment, accumulator and solver units have no
+abort of their own, so DRAIN waits for a running one to finish.
 An aborted iteration is not counted, raises no interrupt and does not change
 CRB_ADAPT_LAST_RESULT. The figures of a check clock in which the iteration is
 aborted are written as in any other check clock. The next selection starts
@@ -439,9 +440,11 @@ Observation chain select
 switch, and CRB_OBS_CTRL.CHAIN_SEL (``i_sw_obs_chain_sel``) otherwise. The
 engine drives the switch in every clock in which the sequencer is not idle or
 an ENABLE bit is set, unless CTRL.OBS_OVERRIDE is set. Both conditions are
-register outputs, so the port changes in the clock after the register or
-state change. Between iterations the port keeps the chain of the last
-iteration, which is chain 0 after either reset. OBS_OVERRIDE gives the switch
+register outputs. After a write of ENABLE, CTRL.OBS_OVERRIDE or CRB_OBS_CTRL
+the port changes from the clock after the apply clock, and after a change of
+sequencer state from the first clock of the new state. Between iterations the
+port keeps the chain of the last iteration, which is chain 0 after either
+reset. OBS_OVERRIDE gives the switch
 to software at all times. The sequencer rejects an iteration whose switch
 shows another chain during SETTLE or LEAD_IN, and the capture engine flags a
 change of the switch from the capture start to the end of its windows.
@@ -1193,10 +1196,15 @@ Concurrent requests
        clock t0, so a write applied in t0 or later, one during a running
        lead-in wait included, reaches the next iteration. A unit takes
        the capture, rho and solver settings held in the clock before its
-       start pulse. A check uses the thresholds of its check clock.
-   * - ENABLE[c] cleared and a swap done of chain c in one clock
-     - The swap stands and the iteration counts as done. A withdrawal sent
-       in the same clock has no effect.
+       start pulse p, so a write applied in p - 2 or earlier reaches it and
+       one applied in p - 1 or p reaches the next iteration. A check uses
+       the thresholds of its check clock.
+   * - ENABLE[c] cleared with apply clock a and a swap done of chain c
+     - The iteration is aborted in a + 1 and the withdrawal is sent in
+       a + 2. A swap done in a + 1 or earlier completes the iteration, which
+       counts as done. A swap done in a + 2 or a + 3 stands, but the
+       iteration has already been aborted and is not counted. A swap that
+       would have been done in a + 4 or later is withdrawn.
    * - RESET set and the end of an iteration (END in clock a + 1)
      - Nothing counts. No interrupt is set, LAST_RESULT and LAST_CLOCKS keep
        their values, no counter counts, and a capture-only capture is not

@@ -1082,9 +1082,11 @@ Note that PEAK_DROP counters count every dropped peak, logged or not.
 
 A record that a stage reports in clock t is readable from clock t + 2. Any
 write to CRB_CH_DROPLOG_STATUS clears COUNT and OVERFLOW. A record that
-arrives at the clearing edge is stored as entry 0 of the new log. Entries at
-or above COUNT read zero. The sample index and magnitude are defined in the
-CFR chapter.
+arrives at the clearing edge is stored as entry 0 of the new log. When
+records of several stages arrive at the clearing edge, the new log holds the
+record of the lowest stage as entry 0 and has OVERFLOW set, because the other
+records of that clock are discarded. Entries at or above COUNT read zero.
+The sample index and magnitude are defined in the CFR chapter.
 
 Memory port
 -----------
@@ -1227,9 +1229,11 @@ beat accepted at the edge that ends clock t reaches its unit in clock t + 1.
 ``o_bvalid`` rises seven clocks after the last write beat is accepted.
 
 The first read beat is valid eight clocks after the address handshake, and
-the burst then streams one beat per clock while ``i_rready`` is high. The port
-keeps at most eight beats between request and handshake, so ``i_rready`` may
-drop at any time and no beat is lost. Every unit answers exactly four clocks
+the burst then streams one beat per clock while ``i_rready`` is high. For an
+address handshake in clock H and ``i_rready`` held high, the request of beat
+k reaches its unit in clock H + 2 + k. The port keeps at most eight beats
+between request and handshake, so ``i_rready`` may drop at any time and no
+beat is lost. Every unit answers exactly four clocks
 after its request (``MEM_RSP_LATENCY``). While ``o_rvalid`` is low,
 ``o_rdata``, ``o_rresp`` and ``o_rlast`` are zero.
 
@@ -1395,7 +1399,12 @@ bank selects and active plan copies. The other chains are not affected.
      - completed at once by every unit, IDLE from the clock after the first
        flush clock, PLAN_DONE set
    * - plan ARMED
-     - stays armed and is taken at the first strobe slot after the flush
+     - stays armed and is taken at the first strobe whose slot clock comes
+       after the last flush clock. A strobe on the slot grid in clock u has
+       its slot clock in u + 2 (Carrier upconverter and slot timing, Slot
+       timing), so a strobe in the last flush clock or in the clock before
+       it takes the plan, and one whose slot clock is a flush clock leaves it
+       armed.
    * - swap pending
      - stays pending and completes at the first ``sym`` that reaches the table
        read stage after the flush, unless the adaptation engine requested it
@@ -1467,7 +1476,21 @@ clock that decides it.
    * - W1C write and hardware set of one bit
      - The bit stays set.
    * - Drop log clear and a new record
-     - The record is stored as entry 0 of the cleared log.
+     - The record is stored as entry 0 of the cleared log. Records of
+       several stages at the clearing edge are handled as the drop log
+       section gives.
+   * - AXI read of a LUT shadow bank and a LUT swap
+     - For a swap done (the SWAP_DONE pulse) in clock d, a read beat that
+       reaches the predistorter in d - 2 or earlier returns the old shadow
+       bank, and one that reaches it in d - 1 or later returns the bank that
+       was active until the swap (DPD actuator, Memory bus).
+   * - AXI read of a pulse shadow bank and the bank flip of its stage
+     - For a stage whose ``o_bank`` shows the new bank from clock f, a read
+       beat that reaches the stage in f - 1 or earlier returns the old
+       shadow bank, and one that reaches it in f or later returns the bank
+       that was active until the flip (Crest factor reduction, Memory bus).
+       Unlike the LUT read, a read in the last clock of the old bank is
+       served from the old shadow.
    * - Read of a counter or status and its update
      - The read returns the value held in the apply clock.
    * - APB write to a RW register and no hardware source

@@ -64,6 +64,7 @@ struct ClockRecord {
   bool pulse_bank[TB_CHAINS] = {};
   bool underflow[TB_CHAINS] = {};
   int drop_stage[TB_CHAINS] = {};
+  int drop_stages[TB_CHAINS] = {};
   uint32_t drop_index[TB_CHAINS] = {};
   bool strobe = false;
   bool irq = false;
@@ -134,11 +135,12 @@ private:
       r.pulse_bank[c] = status.pulse_bank;
       r.underflow[c] = status.underflow[CARRIERS - 1];
       r.drop_stage[c] = -1;
+      r.drop_stages[c] = 0;
       for (int s = 0; s < STAGES; s++) {
-        if (status.drop_valid[s]) {
+        if (!status.drop_valid[s]) continue;
+        if (r.drop_stages[c]++ == 0) {
           r.drop_stage[c] = s;
           r.drop_index[c] = status.drop[s].index;
-          break;
         }
       }
     }
@@ -220,6 +222,26 @@ void start(Env &env, uint16_t gain, double amplitude) {
     env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
   }
   for (int c = 0; c < CHAINS; c++) wait_plan_free(env, c);
+}
+
+// low thresholds in every stage of chain c and a loud signal, so that the generators are busy and
+// every stage drops peaks
+void steady_drops(Env &env, int c) {
+  start(env, 0x3800, 0.7);
+  for (int s = 0; s < STAGES; s++) {
+    env.apb_write_ok(chain_reg(c, CRB_CH_CFR_CTRL(s)), uint32_t(4 + 4 * s));
+    env.apb_write_ok(chain_reg(c, CRB_CH_CFR_THRESH(s)), 0x1000u);
+  }
+  for (int bank = 0; bank < 2; bank++) {
+    wait_plan_free(env, c);
+    for (int s = 0; s < STAGES; s++) {
+      auto w = env.axi_write(pulse_addr(c, s, 0), pulse_shape(0.5), 1, uint8_t(s));
+      env.check(w->bresp == crb::AXI_OKAY, "pulse write refused");
+    }
+    env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
+  }
+  wait_plan_free(env, c);
+  env.run(200);
 }
 
 // clock of the take of a plan armed now
@@ -312,6 +334,65 @@ void adapt_traffic(Env &env) {
   env.apb_write_ok(adapt_reg(CRB_ADAPT_LEAD_IN), 64);
   env.apb_write_ok(adapt_reg(CRB_ADAPT_PEAK_MIN), 0x1000);
   env.apb_write_ok(adapt_reg(CRB_ADAPT_SAT_LIMIT), CRB_ADAPT_SAT_LIMIT_MASK);
+}
+
+// single-mode iterations on the last chain with a setting written so that its apply clock is two clocks
+// before, one clock before or in the first clock of the step whose unit takes it; only the first reaches
+// the iteration
+void setting_at_unit_start(Env &env, crb::SeqState step, uint16_t addr, uint32_t value,
+                           const std::function<bool(bool)> &outcome) {
+  adapt_traffic(env);
+  Trace trace(env);
+  const int c = CHAINS - 1;
+  const uint32_t start_word = CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT;
+  const uint32_t reset_value = env.apb_read(addr);
+  env.apb_write_ok(adapt_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_SINGLE);
+  env.apb_write_ok(adapt_reg(CRB_ADAPT_ENABLE), CRB_ADAPT_ENABLE_CHAIN(c));
+  env.run(10);
+
+  auto iteration = [&](int offset, uint64_t latency) {
+    const uint64_t before = env.model().engine().iterations_ended();
+    auto go = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+    env.wait_until([&] { return go->done; }, 100, "START");
+    env.check(!go->slverr, "START refused");
+    if (latency != 0) {
+      const uint64_t apply = go->apply_clock + latency + uint64_t(offset);
+      auto op = place(env, apply, true, addr, value);
+      finish_placed(env, op, apply);
+      env.check(!op->slverr, format("write of %04x refused", addr));
+    }
+    env.wait_until([&] { return env.model().engine().iterations_ended() > before; }, 300000, "the iteration");
+    wait_engine_idle(env);
+    env.run(4);
+    return go->apply_clock;
+  };
+  auto first_in = [&](uint64_t from) {
+    return trace.find(from, [&](uint64_t t) { return trace.engine(t) == step; });
+  };
+
+  const uint64_t calibration = iteration(0, 0);
+  const uint64_t p0 = first_in(calibration);
+  env.check(p0 != 0, "the calibration iteration did not reach the step");
+  env.check(!outcome(false), "the calibration iteration already shows the setting");
+  const uint64_t latency = p0 - calibration;
+  std::printf("start pulse %llu clocks after the START apply clock\n", ull(latency));
+
+  for (int offset = -2; offset <= 0; offset++) {
+    env.run(200);
+    const uint64_t go = iteration(offset, latency);
+    const uint64_t p = go + latency;
+    env.check(trace.engine(p - 1) == crb::SeqState::CHECK && trace.engine(p) == step && first_in(go) == p,
+              format("offset %d: the start pulse is not in clock %llu", offset, ull(p)));
+    const bool taken = outcome(offset == -2);
+    env.check(taken == (offset == -2),
+              format("%04x written with apply clock %d from the start pulse: %s by the iteration", addr, offset,
+                     taken ? "taken" : "not taken"));
+    env.apb_write_ok(addr, reset_value);
+  }
+}
+
+uint32_t result_word(int c, int reason) {
+  return uint32_t(c) | CRB_ADAPT_RESULT_REJECTED | uint32_t(reason) << CRB_ADAPT_RESULT_REASON_SHIFT;
 }
 
 }  // namespace
@@ -519,6 +600,53 @@ TestRegistrar flush_plan_events("flush_plan_events", 300000, [](Env &env) {
   require_signal(env, 2000);
 });
 
+// a chain reset whose last flush clock falls from one before to three after a strobe on the grid that finds
+// the plan armed; the strobe's slot clock is two clocks after it
+TestRegistrar flush_strobe_edge("flush_strobe_edge", 200000, [](Env &env) {
+  start(env, 0x3000, 0.5);
+  Trace trace(env);
+  const int c = 0;
+
+  const uint64_t first = arm_and_take(env, trace, c);
+  uint64_t first_strobe = first;
+  while (first_strobe > 0 && !trace.at(first_strobe).strobe) first_strobe--;
+  const uint64_t strobe_to_take = first - first_strobe;
+  wait_plan_free(env, c);
+
+  for (int offset = -1; offset <= 3; offset++) {
+    const uint64_t before = next_strobe(env, trace);
+    const uint64_t u = before + SYMBOL_CLOCKS;
+    const uint64_t last = u + uint64_t(offset);
+    auto reset = place(env, before + 50, true, CRB_CTRL, CRB_CTRL_CHAIN_RESET(c));
+    finish_placed(env, reset, before + 50);
+    auto arm = place(env, before + 60, true, chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
+    finish_placed(env, arm, before + 60);
+    env.check(!arm->slverr, format("offset %d: plan arm refused in chain reset", offset));
+
+    // the flush is released from the second clock after the clearing write's apply clock
+    auto release = place(env, last - 1, true, CRB_CTRL, 0);
+    finish_placed(env, release, last - 1);
+    const uint64_t taken = trace.wait_for("the plan armed in chain reset", before + 60, 2 * SYMBOL_CLOCKS + 100,
+                                          [c](const ClockRecord &r) { return r.taken[c]; });
+    wait_plan_free(env, c);
+    env.run(4);
+
+    env.check(trace.at(u).strobe && !trace.at(u - 1).strobe && !trace.at(u + 1).strobe,
+              format("offset %d: no single strobe in clock %llu", offset, ull(u)));
+    env.check(trace.flushed(c, last) && !trace.flushed(c, last + 1),
+              format("offset %d: the last flush clock is not %llu", offset, ull(last)));
+    env.check(trace.flushed(c, before + 60), format("offset %d: the arm was not applied in the flush", offset));
+    const bool slot_valid = last < u + 2;
+    const uint64_t expected = (slot_valid ? u : u + SYMBOL_CLOCKS) + strobe_to_take;
+    env.check(taken == expected,
+              format("last flush clock %+d from the strobe: plan taken %lld clocks after it, expected %lld", offset,
+                     (long long)(taken - u), (long long)(expected - u)));
+    const uint64_t again = trace.find(taken + 1, [&](uint64_t t) { return trace.at(t).taken[c]; });
+    env.check(again == 0, format("offset %d: a second take in clock %llu", offset, ull(again)));
+  }
+  require_signal(env, 2000);
+});
+
 // W1C of UNDERFLOW, clear of its counter and counter reads at every phase of an underflow in every slot
 TestRegistrar underflow_clear_race("underflow_clear_race", 100000, [](Env &env) {
   start(env, 0x3000, 0.5);
@@ -574,22 +702,8 @@ TestRegistrar underflow_clear_race("underflow_clear_race", 100000, [](Env &env) 
 
 // drop log clears back to back under steady peak drops until several meet a record at the clearing edge
 TestRegistrar droplog_clear_race("droplog_clear_race", 200000, [](Env &env) {
-  start(env, 0x3800, 0.7);
   const int c = 0;
-  for (int s = 0; s < STAGES; s++) {
-    env.apb_write_ok(chain_reg(c, CRB_CH_CFR_CTRL(s)), uint32_t(4 + 4 * s));
-    env.apb_write_ok(chain_reg(c, CRB_CH_CFR_THRESH(s)), 0x1000u);
-  }
-  for (int bank = 0; bank < 2; bank++) {
-    wait_plan_free(env, c);
-    for (int s = 0; s < STAGES; s++) {
-      auto w = env.axi_write(pulse_addr(c, s, 0), pulse_shape(0.5), 1, uint8_t(s));
-      env.check(w->bresp == crb::AXI_OKAY, "pulse write refused");
-    }
-    env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
-  }
-  wait_plan_free(env, c);
-  env.run(200);
+  steady_drops(env, c);
   Trace trace(env);
 
   int meetings = 0, attempts = 0;
@@ -611,6 +725,72 @@ TestRegistrar droplog_clear_race("droplog_clear_race", 200000, [](Env &env) {
   }
   std::printf("%d of %d clears met a record\n", meetings, attempts);
   env.check(meetings >= 2, format("only %d of %d clears met a record at the clearing edge", meetings, attempts));
+});
+
+// drop log clears that meet drops from two stages at the clearing edge; the status is read at the first
+// apply clock the port allows and judged against the records the model's stages reported
+TestRegistrar droplog_clear_two_stages("droplog_clear_two_stages", 600000, [](Env &env) {
+  const int c = 0;
+  steady_drops(env, c);
+  Trace trace(env);
+  const uint16_t status = chain_reg(c, CRB_CH_DROPLOG_STATUS);
+
+  int meetings = 0, crowded = 0, attempts = 0;
+  while (meetings < 3 && attempts < 6000) {
+    attempts++;
+    const uint64_t a = env.cycle() + 2;
+    auto clear = place(env, a, true, status, 0);
+    finish_placed(env, clear, a);
+    const ClockRecord &edge = trace.at(a - 1);
+    if (edge.drop_stages[c] < 2) continue;
+
+    const uint64_t r = std::max<uint64_t>(a + 5, env.cycle() + 2);
+    auto read = place(env, r, false, status);
+    finish_placed(env, read, r);
+
+    // records of clock t are in the log from t + 2, the edge's own included
+    uint32_t count = 0;
+    bool overflow = false, other_double = false;
+    uint64_t second = 0;
+    for (uint64_t t = a - 1; t + 2 <= r; t++) {
+      const int stages = trace.at(t).drop_stages[c];
+      if (stages == 0) continue;
+      if (count == 1 && second == 0) second = t;
+      if (count < 16) count++;
+      else overflow = true;
+      if (stages > 1) overflow = true;
+      if (stages > 1 && t != a - 1) other_double = true;
+    }
+    const uint32_t expected = count | (overflow ? CRB_DROPLOG_OVERFLOW : 0u);
+    env.check(read->rdata == expected,
+              format("clear at %llu meeting drops of %d stages: status %03x at %llu, expected %03x", ull(a),
+                     edge.drop_stages[c], read->rdata, ull(r), expected));
+
+    const uint32_t info = env.apb_read(chain_reg(c, CRB_CH_DROPLOG_INFO(0)));
+    const uint32_t index = env.apb_read(chain_reg(c, CRB_CH_DROPLOG_INDEX(0)));
+    const int stage = int((info >> CRB_DROPLOG_INFO_STAGE_SHIFT) & CRB_DROPLOG_INFO_STAGE_MASK);
+    env.check(index == edge.drop_index[c] && stage == edge.drop_stage[c],
+              format("clear at %llu: entry 0 is index %u stage %d, the lowest stage at the edge was index %u stage %d",
+                     ull(a), index, stage, edge.drop_index[c], edge.drop_stage[c]));
+
+    // the other stages of the edge are discarded, so entry 1 is the next clock's record
+    if (second != 0) {
+      const uint32_t info1 = env.apb_read(chain_reg(c, CRB_CH_DROPLOG_INFO(1)));
+      const uint32_t index1 = env.apb_read(chain_reg(c, CRB_CH_DROPLOG_INDEX(1)));
+      const int stage1 = int((info1 >> CRB_DROPLOG_INFO_STAGE_SHIFT) & CRB_DROPLOG_INFO_STAGE_MASK);
+      const ClockRecord &next = trace.at(second);
+      env.check(index1 == next.drop_index[c] && stage1 == next.drop_stage[c],
+                format("clear at %llu: entry 1 is index %u stage %d, expected the record of clock %llu, index %u "
+                       "stage %d",
+                       ull(a), index1, stage1, ull(second), next.drop_index[c], next.drop_stage[c]));
+    }
+    (other_double ? crowded : meetings)++;
+  }
+  std::printf("%d clears met drops of two or more stages with no other such clock before the read, %d with one, in "
+              "%d clears\n",
+              meetings, crowded, attempts);
+  env.check(meetings >= 2, format("only %d of %d clears met drops of two stages at the clearing edge alone", meetings,
+                                  attempts));
 });
 
 // LUT shadow reads streaming across a swap done, one beat per clock
@@ -961,7 +1141,7 @@ TestRegistrar setting_selection_edge("setting_selection_edge", 100000, [](Env &e
 });
 
 // single mode: ENABLE cleared and RESET set so that the abort, the withdrawal or the reset meets the swap
-// done of the engine's own swap
+// done of the engine's own swap or comes one or two clocks before it
 TestRegistrar engine_swap_done_races("engine_swap_done_races", 1500000, [](Env &env) {
   adapt_traffic(env);
   Trace trace(env);
@@ -997,13 +1177,16 @@ TestRegistrar engine_swap_done_races("engine_swap_done_races", 1500000, [](Env &
     bool reset;
     int offset;
     bool counted;
+    bool stands;
     const char *name;
   } cases[] = {
-      {false, -2, false, "ENABLE cleared, withdrawal in the swap done clock"},
-      {false, -1, true, "ENABLE cleared, abort in the swap done clock"},
-      {false, 0, true, "ENABLE cleared in the swap done clock"},
-      {true, -1, false, "RESET set, swap done in a + 1"},
-      {true, 0, false, "RESET set in the swap done clock, END in a + 1"},
+      {false, -4, false, false, "ENABLE cleared, withdrawal two clocks before the swap done"},
+      {false, -3, false, true, "ENABLE cleared, withdrawal in the clock before the swap done"},
+      {false, -2, false, true, "ENABLE cleared, withdrawal in the swap done clock"},
+      {false, -1, true, true, "ENABLE cleared, abort in the swap done clock"},
+      {false, 0, true, true, "ENABLE cleared in the swap done clock"},
+      {true, -1, false, true, "RESET set, swap done in a + 1"},
+      {true, 0, false, true, "RESET set in the swap done clock, END in a + 1"},
   };
   for (const Case &k : cases) {
     env.apb_write_ok(irq, 0xf);
@@ -1024,8 +1207,12 @@ TestRegistrar engine_swap_done_races("engine_swap_done_races", 1500000, [](Env &
     env.check(!op->slverr, format("%s: write refused", k.name));
     env.run(20);
     const uint64_t done_clock = trace.find(go, [&](uint64_t t) { return trace.at(t).swap_done[c]; });
-    env.check(done_clock == ts, format("%s: swap done %lld clocks from its clock, state %d there", k.name,
-                                       (long long)(done_clock - ts), int(trace.engine(ts))));
+    if (k.stands)
+      env.check(done_clock == ts, format("%s: swap done %lld clocks from its clock, state %d there", k.name,
+                                         (long long)(done_clock - ts), int(trace.engine(ts))));
+    else
+      env.check(done_clock == 0, format("%s: swap done %lld clocks from its clock after the withdrawal", k.name,
+                                        (long long)(done_clock - ts)));
 
     if (k.reset) env.apb_write_ok(ctrl, CRB_ADAPT_MODE_SINGLE);
     wait_engine_idle(env);
@@ -1034,7 +1221,8 @@ TestRegistrar engine_swap_done_races("engine_swap_done_races", 1500000, [](Env &
     const uint32_t result_after = env.apb_read(result);
     const uint32_t irq_after = env.apb_read(irq);
     const uint32_t bank_after = env.apb_read(chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_LUT_BANK;
-    env.check(bank_after != bank, format("%s: the swap did not stand", k.name));
+    env.check((bank_after != bank) == k.stands,
+              format("%s: LUT_BANK %s", k.name, bank_after != bank ? "toggled" : "kept"));
     if (k.counted) {
       env.check(done_after == done_before + 1 && result_after == (uint32_t(c) | CRB_ADAPT_RESULT_SWAPPED) &&
                     irq_after == CRB_ADAPT_IRQ_DONE,
@@ -1306,6 +1494,35 @@ TestRegistrar capture_setting_edge("capture_setting_edge", 200000, [](Env &env) 
             format("clip level 0 written in t2 - 1 and in t2: clip counts %u and %u, expected the first only to "
                    "count every sample",
                    counts[0], counts[1]));
+});
+
+// rho at its top with apply clock two before, one before and in the alignment start pulse
+TestRegistrar rho_start_edge("rho_start_edge", 1200000, [](Env &env) {
+  const int c = CHAINS - 1;
+  setting_at_unit_start(env, crb::SeqState::ALIGN, adapt_reg(CRB_ADAPT_RHO), 0xffffu, [&env, c](bool reached) {
+    const uint32_t align = env.apb_read(adapt_reg(CRB_ADAPT_LAST_ALIGN));
+    const uint32_t result = env.apb_read(adapt_reg(CRB_ADAPT_LAST_RESULT));
+    const bool low = align & CRB_ADAPT_ALIGN_QUALITY_LOW;
+    const uint32_t expected = reached ? result_word(c, CRB_ADAPT_REASON_ALIGN) : uint32_t(c) | CRB_ADAPT_RESULT_SWAPPED;
+    env.check(result == expected, format("LAST_ALIGN %08x, LAST_RESULT %08x, expected %08x", align, result, expected));
+    return low;
+  });
+});
+
+// CROSS_FLOOR at the largest binary32 value with apply clock two before, one before and in the solver start
+// pulse
+TestRegistrar solver_start_edge("solver_start_edge", 1200000, [](Env &env) {
+  const int c = CHAINS - 1;
+  setting_at_unit_start(env, crb::SeqState::SOLVE, adapt_reg(CRB_ADAPT_CROSS_FLOOR), 0x7f7fffffu,
+                        [&env, c](bool reached) {
+                          const uint32_t ill = env.apb_read(adapt_reg(CRB_ADAPT_LAST_ILL));
+                          const uint32_t result = env.apb_read(adapt_reg(CRB_ADAPT_LAST_RESULT));
+                          const uint32_t expected =
+                              reached ? result_word(c, CRB_ADAPT_REASON_ILL) : uint32_t(c) | CRB_ADAPT_RESULT_SWAPPED;
+                          env.check(result == expected, format("LAST_ILL %x, LAST_RESULT %08x, expected %08x", ill,
+                                                               result, expected));
+                          return bool(ill & CRB_ADAPT_ILL_NO_CROSS);
+                        });
 });
 
 }  // namespace tb

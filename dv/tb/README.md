@@ -155,8 +155,10 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | plan_release_write | a plan shadow write and a PLAN_ARM write with apply clocks from two before to two after the last clock with PLAN_LOCK, found from a calibration plan: refused up to and including the last locked clock, accepted after it, with the register read back |
 | swap_done_write | CRB_CH_DPD_TAP and CRB_CH_SWAP writes with apply clocks from two before to two after the last clock with SWAP_PENDING: refused while pending; an accepted delay write stays in the shadow set and is not copied by the swap that just ended, an accepted request makes a new swap pending |
 | flush_plan_events | a chain reset whose first flush clock falls from three before to two after the plan done of the last stage: the lock ends with the earlier of the two, once, with PLAN_DONE set; a plan arm and a swap request written during a chain reset that spans a strobe are accepted, nothing is taken or swapped in the flush, the plan is taken at the first strobe after it and the swap completes after it |
+| flush_strobe_edge | a plan armed during a chain reset whose last flush clock falls from one clock before to three clocks after a single strobe on the slot grid: the plan is taken at that strobe, exactly once, when the last flush clock comes before the strobe's slot clock (two clocks after it), so also for a strobe in the last flush clock, and at the next strobe otherwise |
 | underflow_clear_race | an underflow in every slot of one carrier; a W1C of UNDERFLOW, a clear of its counter and a read of the counter at every phase of the slot: a bit set at the clearing edge keeps `o_irq` high, the counter holds the event of the clearing edge, and a read returns the count of its apply clock |
 | droplog_clear_race | drop log clears back to back under steady drops until four meet a record at the clearing edge; entry 0 is then that record |
+| droplog_clear_two_stages | drop log clears under steady drops until three meet records of two or more stages at the clearing edge, with no other such clock before the status read: CRB_CH_DROPLOG_STATUS read at the first apply clock the port allows equals the COUNT and OVERFLOW worked out from the model's records since the edge (OVERFLOW set), entry 0 is the record of the lowest stage at the edge and entry 1 that of the next clock with a drop |
 | lut_read_swap_edge | 64-beat LUT shadow reads whose beats reach the predistorter from about 30 clocks before to 30 after a swap done, on banks of different contents: beats up to two clocks before the swap done read the old shadow, later ones the bank that was active |
 | pulse_read_flip_edge | 128-beat pulse shadow reads across the bank flip of stage 0: a request in the last clock of the old bank reads the old shadow, from the flip clock on the new one |
 | lut_own_edge | LUT reads across ENABLE set (refused from the second clock after the apply clock) and cleared (answered from the third), and a 64-beat write across ENABLE set, whose beats that reach the bank before the engine owns it are written |
@@ -164,12 +166,13 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | obs_select_handover | CRB_OBS_CTRL written while the engine drives the switch is stored and does not reach the port; the port changes in the clock after the apply clock of ENABLE set and cleared and of OBS_OVERRIDE set and cleared |
 | engine_end_races | a clear of a rejection counter, a W1C of REJECT and a counter read with apply clocks around the END of a lead-in time-out: the clear and the W1C in END keep the new count and flag, a read in END returns the old count |
 | setting_selection_edge | continuous mode on one chain without downlink; LEAD_IN_TIMEOUT and HOLDOFF written with apply clock t0 - 1 reach the visit selected in t0, and written in t0 the next visit |
-| engine_swap_done_races | single mode with START at the strobe phase of a calibration iteration; ENABLE cleared so that the withdrawal, the abort or the apply clock falls in the clock of the engine's swap done, and RESET set with the swap done in a + 1 and in a: the swap stands every time, and the iteration is counted only when the abort clock is the swap done clock or later and RESET is clear |
+| engine_swap_done_races | single mode with START at the strobe phase of a calibration iteration; ENABLE cleared with apply clock a four, three, two, one and zero clocks before the engine's swap done, so that the withdrawal (a + 2) comes two clocks and one clock before it or in its clock, or the abort (a + 1) or the apply clock falls in it, and RESET set with the swap done in a + 1 and in a: the swap is withdrawn when it is due in a + 4 and stands in every other case, and the iteration is counted only when the abort clock is the swap done clock or later and RESET is clear |
 | basis_capture_edge | single mode with CHECK_OFF, so that t2 = t1 = START apply clock + 3 + HOLDOFF: a BASIS entry written with apply clock t2 - 1 gets a coefficient in its iteration, one written in t2 only in the next; TAP(1) written in t2 - 1 is active after the swap of its iteration, TAP(2) written in t2 is not |
 | check_threshold_edge | single mode, TX_POWER_MIN raised to its top with apply clock one before the check clock after the capture (rejected for low power and counted) and in the check clock itself (accepted, ALIGN follows) |
 | strobe_err_clear_race | single strobes one clock off the slot grid; a W1C of STROBE_ERR with apply clock one before, at and one after the clock after the strobe error: only the clear that meets the error at its clearing edge keeps the bit, seen on `o_irq` two clocks after the apply clock |
 | capture_own_edge | single mode, 32-beat capture buffer reads across the end of the capture, where only the beat that reaches the capture unit in tf (busy before, owned by the engine from the check clock on) is answered, and across the first SOLVE clock, from which every beat is answered |
 | capture_setting_edge | capture-only mode with CHECK_OFF; the clip level dropped to 0 with apply clock t2 - 1 counts every observation sample of the capture that starts in t2 + 1, with apply clock t2 none |
+| rho_start_edge, solver_start_edge | single mode; RHO at 0xFFFF or CROSS_FLOOR at the largest binary32 value written with apply clock p - 2, p - 1 and p, where p is the start pulse of the alignment or the solver (the first ALIGN or SOLVE clock, after a check clock): only the write in p - 2 reaches the iteration, which ends with QUALITY_LOW and reason 7 or with NO_CROSS and reason 8, and the other iterations swap |
 
 ## Builds and runs
 
