@@ -101,8 +101,8 @@ Test plan
    * - each reset alone, in mid-traffic and with an access in the last clock of it or the first clock after it: the chain reset on the memory port, carrier port and interrupt, the adaptation reset on the observation port, LUT ownership, engine registers and steps, and the full reset on the capture regions, observation port, interrupt, engine steps and symbol strobe
      - top: chain_reset_ports, adapt_reset_ports, adapt_reset_steps, reset_capture_ports, reset_engine_steps, reset_strobe_held
      - passing
-   * - paths that only the shipped build has: chains 2 and 3, carriers 2 and 3, pulse generators 2 to 7, LUT branches 3 to 11, the engine's round robin over a subset of the chains
-     - shipped: shipped_carriers, shipped_cfr_generators, shipped_lut_branches, shipped_adapt_subset
+   * - paths that only the shipped build has: chains 2 and 3, carriers 2 and 3, pulse generators 2 to 7, LUT branches 3 to 11, the engine's round robin over a subset of the chains, every register of the four chain blocks and every LUT branch and pulse stage region of every chain, a disabled carrier between enabled ones, the switch select and the engine on chain 3
+     - shipped: shipped_carriers, shipped_cfr_generators, shipped_lut_branches, shipped_adapt_subset, shipped_chain_map, duc_gain_enable, obs_select_handover, reset_capture_ports, adapt_reset_ports, basis_capture_edge, chain_reset_ports
      - passing
    * - upconverter bit-exact at many frequencies and gains
      - top: datapath_single, datapath_multi, datapath_saturate, duc_random, duc_nco_edges, duc_gain_enable, duc_sat_points

@@ -579,8 +579,12 @@ TestRegistrar reset_engine_steps("reset_engine_steps", 900000, [](Env &env) {
     env.apb_write_ok(ENGINE_START, start_word(c));
     env.wait_until([&] { return env.model().engine().state() == steps[n]; }, 400000, names[n]);
 
-    // the synthesizer writes its first entries about 53 clocks after its start
-    env.run(uint64_t(steps[n] == SeqState::SYNTH ? env.rng().range(120, 400) : env.rng().range(1, 8)));
+    // the synthesizer writes its first entries about 53 clocks after its start, and SWAP_PENDING
+    // follows the swap request of the first SWAP clock one clock later
+    uint64_t delay = env.rng().range(1, 8);
+    if (steps[n] == SeqState::SYNTH) delay = env.rng().range(120, 400);
+    if (steps[n] == SeqState::SWAP) delay = env.rng().range(2, 8);
+    env.run(delay);
     env.check(env.model().engine().state() == steps[n], format("%s ended before the reset", names[n]));
     const bool swap_pending = chain_status(env, c) & CRB_CH_STATUS_SWAP_PENDING;
     env.set_reset(true);

@@ -684,6 +684,155 @@ TestRegistrar shipped_adapt_subset("shipped_adapt_subset", 1000000, [](Env &env)
   env.apb_read(ADAPT_STATUS);
 });
 
+// register blocks and memory regions of every chain
+
+struct ChainField {
+  uint32_t offset;
+  uint32_t mask;
+};
+
+// the RW registers of a chain block with their writable bits
+std::vector<ChainField> chain_rw_registers() {
+  std::vector<ChainField> list = {{CRB_CH_CTRL, CRB_CH_CTRL_DPD_BYPASS}, {CRB_CH_IRQ_ENABLE, 0xfffu}};
+  for (int k = 0; k < CARRIERS; k++) {
+    list.push_back({CRB_CH_CAR_CTRL(k), CRB_CAR_CTRL_GAIN_MASK << CRB_CAR_CTRL_GAIN_SHIFT | CRB_CAR_CTRL_ENABLE});
+    list.push_back({CRB_CH_CAR_FREQ(k), 0xffffffffu});
+    list.push_back({CRB_CH_CAR_PHASE(k), 0xffffffffu});
+  }
+  for (int s = 0; s < STAGES; s++) {
+    list.push_back({CRB_CH_CFR_THRESH(s), CRB_CFR_THRESH_MASK});
+    list.push_back({CRB_CH_CFR_CTRL(s), CRB_CFR_CTRL_WINDOW_MASK | CRB_CFR_CTRL_BYPASS});
+  }
+  for (int b = 0; b < BRANCHES; b++)
+    list.push_back({CRB_CH_DPD_TAP(b), CRB_DPD_TAP_MEM_MASK << CRB_DPD_TAP_MEM_SHIFT |
+                                           CRB_DPD_TAP_LAG_MASK << CRB_DPD_TAP_LAG_SHIFT});
+  list.push_back({CRB_CH_OC_DELAY, CRB_OC_DELAY_INT_MASK << CRB_OC_DELAY_INT_SHIFT |
+                                       CRB_OC_DELAY_FRAC_MASK << CRB_OC_DELAY_FRAC_SHIFT});
+  list.push_back({CRB_CH_OC_GAIN, CRB_OC_COEF_MASK});
+  list.push_back({CRB_CH_OC_IQ_I, 0xffffffffu});
+  list.push_back({CRB_CH_OC_IQ_Q, 0xffffffffu});
+  list.push_back({CRB_CH_OC_DC, 0xffffffffu});
+  list.push_back({CRB_CH_OC_RAMP, CRB_OC_RAMP_LOG2_MASK});
+  return list;
+}
+
+// a random value whose range-checked fields hold legal values
+uint32_t legal_value(Env &env, uint32_t offset) {
+  uint32_t value = uint32_t(env.rng().next());
+  for (int s = 0; s < STAGES; s++)
+    if (offset == CRB_CH_CFR_CTRL(s))
+      value = (value & ~CRB_CFR_CTRL_WINDOW_MASK) | uint32_t(env.rng().range(CRB_CFR_WINDOW_MIN, CRB_CFR_WINDOW_MAX));
+  for (int b = 0; b < BRANCHES; b++)
+    if (offset == CRB_CH_DPD_TAP(b))
+      value = (value & ~(CRB_DPD_TAP_LAG_MASK << CRB_DPD_TAP_LAG_SHIFT)) |
+              (uint32_t(env.rng().range(-2, 2)) & CRB_DPD_TAP_LAG_MASK) << CRB_DPD_TAP_LAG_SHIFT;
+  if (offset == CRB_CH_OC_RAMP)
+    value = (value & ~CRB_OC_RAMP_LOG2_MASK) | uint32_t(env.rng().range(0, CRB_OC_RAMP_LOG2_MAX));
+  return value;
+}
+
+// the remaining registers of a chain block, which read back no written value
+std::vector<uint32_t> chain_other_registers() {
+  std::vector<uint32_t> list = {CRB_CH_STATUS, CRB_CH_IRQ_STATUS, CRB_CH_CNT_COMB_SAT, CRB_CH_CNT_DPD_SAT,
+                                CRB_CH_CNT_OUT_SAT, CRB_CH_CNT_DAC_DROP, CRB_CH_DROPLOG_STATUS};
+  for (int b = 0; b < BRANCHES; b++) list.push_back(CRB_CH_DPD_TAP_ACTIVE(b));
+  for (int k = 0; k < CARRIERS; k++) list.push_back(CRB_CH_CNT_UNDERFLOW(k));
+  for (int s = 0; s < STAGES; s++) {
+    list.push_back(CRB_CH_CNT_CFR_SAT(s));
+    list.push_back(CRB_CH_CNT_PEAK_DET(s));
+    list.push_back(CRB_CH_CNT_PEAK_DROP(s));
+  }
+  for (uint32_t e = 0; e < CRB_DROPLOG_DEPTH; e++) {
+    list.push_back(CRB_CH_DROPLOG_INDEX(e));
+    list.push_back(CRB_CH_DROPLOG_INFO(e));
+  }
+  return list;
+}
+
+TestRegistrar shipped_chain_map("shipped_chain_map", 200000, [](Env &env) {
+  require_shipped(env);
+  env.reset();
+  env.apb_gap_max = 2;
+
+  // No symbol strobe is driven. An armed plan and a requested swap then stay held, and every plan
+  // and bank write ahead of them is accepted.
+  const auto rw = chain_rw_registers();
+  std::vector<std::vector<uint32_t>> written(size_t(CHAINS), std::vector<uint32_t>(rw.size()));
+  for (int c = 0; c < CHAINS; c++)
+    for (size_t n = 0; n < rw.size(); n++) {
+      written[size_t(c)][n] = legal_value(env, rw[n].offset);
+      env.apb_write_ok(chain_reg(c, rw[n].offset), written[size_t(c)][n]);
+    }
+  for (int c = 0; c < CHAINS; c++)
+    for (size_t n = 0; n < rw.size(); n++) {
+      bool slverr = false;
+      const uint32_t seen = env.apb_read(chain_reg(c, rw[n].offset), &slverr);
+      const uint32_t want = written[size_t(c)][n] & rw[n].mask;
+      env.check(!slverr && seen == want, format("chain %d offset %03x reads %08x (error %d), wrote %08x, expected %08x",
+                                                c, rw[n].offset, seen, slverr, written[size_t(c)][n], want));
+    }
+
+  // RO, W1C and WC registers read, written with ones and read again
+  for (int c = 0; c < CHAINS; c++)
+    for (uint32_t offset : chain_other_registers()) {
+      bool slverr = false;
+      const uint32_t before = env.apb_read(chain_reg(c, offset), &slverr);
+      env.check(!slverr, format("chain %d offset %03x: read answered pslverr", c, offset));
+      env.apb_write_ok(chain_reg(c, offset), 0xffffffffu);
+      const uint32_t after = env.apb_read(chain_reg(c, offset), &slverr);
+      env.check(!slverr, format("chain %d offset %03x: read after the write answered pslverr", c, offset));
+      if (offset >= CRB_CH_DPD_TAP_ACTIVE(0) && offset < CRB_CH_OC_DELAY)
+        env.check(after == before, format("chain %d DPD_TAP_ACTIVE at %03x changed from %08x to %08x by a write", c,
+                                          offset, before, after));
+    }
+
+  // first and last two words of every branch and stage region
+  std::vector<std::pair<uint32_t, std::vector<uint32_t>>> regions;
+  for (int c = 0; c < CHAINS; c++) {
+    for (int b = 0; b < BRANCHES; b++) {
+      regions.push_back({lut_addr(c, b, 0), {uint32_t(env.rng().next()), uint32_t(env.rng().next())}});
+      regions.push_back({lut_addr(c, b, 254), {uint32_t(env.rng().next()), uint32_t(env.rng().next())}});
+    }
+    for (int s = 0; s < STAGES; s++) {
+      regions.push_back({pulse_addr(c, s, 0), {uint32_t(env.rng().next()), uint32_t(env.rng().next())}});
+      regions.push_back({pulse_addr(c, s, 126), {uint32_t(env.rng().next()), uint32_t(env.rng().next())}});
+    }
+  }
+  for (size_t n = 0; n < regions.size(); n++)
+    axi_write_ok(env, regions[n].first, regions[n].second, uint8_t(n % 16));
+  for (size_t n = 0; n < regions.size(); n++) {
+    auto read = env.axi_read(regions[n].first, 2, 1, uint8_t(n % 16));
+    const bool okay = read->resp.size() == 2 && read->resp[0] == crb::AXI_OKAY && read->resp[1] == crb::AXI_OKAY;
+    env.check(okay && read->rdata == regions[n].second,
+              format("shadow words at %05x read back differently from the words written", regions[n].first));
+  }
+
+  // a plan arm and a swap request on one chain at a time show in that chain's STATUS only
+  size_t freq = 0;
+  while (rw[freq].offset != CRB_CH_CAR_FREQ(0)) freq++;
+  for (int c = 0; c < CHAINS; c++) {
+    env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
+    env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
+    env.run(8);
+    env.check(env.apb_read(chain_reg(c, CRB_CH_PLAN_ARM)) == 0, format("chain %d: PLAN_ARM reads non-zero", c));
+    env.check(env.apb_read(chain_reg(c, CRB_CH_SWAP)) == 0, format("chain %d: SWAP reads non-zero", c));
+    const uint32_t held = CRB_CH_STATUS_PLAN_ARMED | CRB_CH_STATUS_PLAN_LOCK | CRB_CH_STATUS_SWAP_PENDING;
+    for (int other = 0; other < CHAINS; other++) {
+      const uint32_t status = env.apb_read(chain_reg(other, CRB_CH_STATUS)) & held;
+      const uint32_t want = other <= c ? held : 0u;
+      env.check(status == want, format("after the arm and swap of chain %d: chain %d STATUS bits %03x, expected %03x",
+                                       c, other, status, want));
+    }
+    env.check(env.apb_write(chain_reg(c, CRB_CH_CAR_FREQ(0)), 1), format("chain %d: plan write accepted while armed", c));
+    env.check(env.apb_read(chain_reg(c, CRB_CH_CAR_FREQ(0))) == written[size_t(c)][freq],
+              format("chain %d: refused plan write changed CAR_FREQ(0)", c));
+  }
+  env.check(env.axi_write(lut_addr(3, BRANCHES - 1, 0), {0u})->bresp == crb::AXI_SLVERR,
+            "LUT write of chain 3 accepted with its swap pending");
+  env.check(env.axi_write(pulse_addr(3, STAGES - 1, 0), {0u})->bresp == crb::AXI_SLVERR,
+            "pulse write of chain 3 accepted with its plan locked");
+});
+
 }  // namespace
 
 }  // namespace tb

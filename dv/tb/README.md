@@ -65,7 +65,7 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | duc_random | random plans, strobes on and off the grid, chain resets next to a plan being taken, pausing sources |
 | strobe_off_grid | strobes one and two clocks off the slot grid |
 | duc_nco_edges | frequency word 0 with phase words on both sides of every quadrant edge and at table indices 0 and 255 with fractions 0 and 127 and the dropped bits 0 and all ones, each DAC sample within 4 LSB of the input rotated by the phase; frequency words 1, 0x3FFFFFFF, 0x40000000, 0x7FFFFFFF, 0x80000000, 0x80000001, 0xC0000000 and 0xFFFFFFFF, each sample within 6 LSB of the one before it advanced by the word |
-| duc_gain_enable | carrier gains 0, 1, 0x4000, 0x4001 and 0xFFFF on an input of I = 32767, Q = -32768: the DAC samples follow the gain rule of the upconverter chapter (exactly zero at gain 0), gain saturations are counted above unity only, and every beat is taken without underflow; one carrier disabled and enabled again while the other carriers stay enabled, taking no beat and raising `tready` in no clock while disabled, with no underflow on either side |
+| duc_gain_enable | carrier gains 0, 1, 0x4000, 0x4001 and 0xFFFF on an input of I = 32767, Q = -32768: the DAC samples follow the gain rule of the upconverter chapter (exactly zero at gain 0), gain saturations are counted above unity only, and every beat is taken without underflow; one carrier disabled and enabled again while the other carriers stay enabled (carrier 1 between carriers 0 and 2 on the shipped build, carrier 0 beside carrier 1 on the reduced one), taking no beat and raising `tready` in no clock while disabled, with no underflow on either side |
 | duc_sat_points | every carrier of every chain at gain 0xFFFF, in phase, on constant I = Q = -32768, constant +32767 and a square wave between them: gain and combiner saturations in every case, COMB_SAT set, half-band and x3 saturations on the square wave only, since the filters pass a constant exactly |
 | plan_back_to_back | a new plan armed as soon as the last one is idle, 20 times per chain with a strobe in every slot and 10 times with the strobe high in every clock (STROBE_ERR set), each taken exactly once and armed for at most 6 clocks; a second arm and a write of 0 before the strobe are refused and the plan is taken once |
 | strobe_first_clock | a strobe in the first clock after a full reset starts the schedule (STARTED before the next strobe, a strobe 301 clocks later off the grid); the release of a chain reset from 6 clocks before to 6 clocks after the slot clock of a strobe that finds the plan armed, taken at that strobe exactly for the earlier releases and for the release in the slot clock itself, with one underflow exactly when the release falls in a slot clock; carrier `tvalid` held high through every chain reset with `tready` low |
@@ -100,6 +100,7 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | shipped_cfr_generators | shipped build: two tones per chain with thresholds under every envelope peak, CFR windows of 16 and then 2. From the model's peak events the testbench finds at least three generators busy at once with windows of 16 and all eight with windows of 2, never more than eight, and no drop with a generator free (a drop needs eight allocations in the 64 clocks before it). Drop counters, statistics counters, PEAK_DROP and the drop log are read on every chain. A pulse bank flip on chain 3 with its generators busy refuses writes through the lock and the drain and accepts them after it |
 | shipped_lut_branches | shipped build: four rounds of twelve distinct non-identity tables and branch delays on chains 2 and 3, reaching every data delay and lag, with branch 11 at data delays 0 and 3 and lags -2 and +2. The shadow tables and DPD_TAP are read back before each swap, and the bank flip, DPD_TAP_ACTIVE and the active tables are checked after it |
 | shipped_adapt_subset | shipped build: continuous adaptation enabled on chains 1 and 3 selects 1, 3 and 1. Enabling 0 and 2 instead aborts the iteration on chain 1 and selects 2, then 0. `o_obs_chain_sel` shows the selected chain in every step, and CRB_ADAPT_CNT_DONE, the LUT banks and CRB_ADAPT_LAST_RESULT show completed swaps on chains 1, 2 and 3 and none on chain 0 |
+| shipped_chain_map | shipped build, no symbol strobes: every RW register of the four chain blocks written with a legal random value, then read back once every chain is written, with the bits of the field tables of the interface chapter; every other register of each block read, written with all ones and read again without an error, DPD_TAP_ACTIVE unchanged; the first two and the last two words of every LUT branch and pulse stage of every chain written, then read back once all are written; a plan arm and a swap request on one chain at a time set PLAN_ARMED, PLAN_LOCK and SWAP_PENDING of that chain only, PLAN_ARM and SWAP read 0, a plan write to the armed chain is refused, and chain 3 then refuses LUT and pulse writes |
 | throughput | one beat of two samples per clock on every chain over 10^6 clocks with LUT swaps, plan changes and TDD transitions every few thousand clocks, bit-exact |
 | duc_spectrum | capture of a single carrier for dv/scripts/duc_spectrum.py (needs `+capture=FILE`) |
 | lut_owned | AXI reads and writes of an engine-owned LUT bank answer SLVERR, CRB_CH_SWAP and CRB_CH_DPD_TAP are refused, ownership returns after the enable clears |
@@ -177,6 +178,17 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 ## Builds and runs
 
 Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches). The smoke tests, a few register, memory port and capture tests, the tests named shipped_ for the chains, carriers, generators and branches that the reduced build lacks, the throughput tests and the closed-loop targets run on the shipped build (4, 4, 3, 8, 12), which simulates on `TB_THREADS` threads (one unless set). A third build is the reduced one on the ASAP7 macro models.
+
+Some tests of the reduced list pick their chain, carrier or branch from the build size, and these also run on the shipped build, where they reach parts that the reduced build does not have:
+
+| test | what the shipped build adds |
+|---|---|
+| duc_gain_enable | carrier 1 is disabled between the enabled carriers 0 and 2 |
+| obs_select_handover | the switch is handed over to and from chain 3, so both bits of `o_obs_chain_sel` change |
+| reset_capture_ports | the capture and the switch select are on chain 3, so the select is 3 when each reset starts |
+| adapt_reset_ports | the capture is taken on chain 3, and the LUT writes to chain 0 through the adaptation reset reach branches 3 to 11 |
+| basis_capture_edge | the engine adapts chain 3 with twelve branches, and the engine's TAP(1) and TAP(2) written around t2 are read back in DPD_TAP_ACTIVE of chain 3 |
+| chain_reset_ports | carriers 2 and 3 of chain 0 must also keep `tready` low through the chain reset (the held beat after it is checked on carriers 0 and 1 only) |
 
 | target | what it does |
 |---|---|
