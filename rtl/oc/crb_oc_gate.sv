@@ -22,15 +22,16 @@ module crb_oc_gate
   typedef logic [RAMP_ARG_W-1:0] ramp_arg_t;
   typedef logic signed [LEVEL_W+2:0] reach_t;
 
-  level_t                      level_r;
-  level_t                      level       [    LANES+1];
-  logic                        open_target;
-  ramp_arg_t                   argument_r  [      LANES];
-  logic      [RAMP_FRAC_W-1:0] fraction_r  [      LANES];
-  crb_gate_t                   base_r      [      LANES];
-  crb_gate_t                   rise_r      [      LANES];
-  crb_gate_t                   gain_r      [      LANES];
-  logic                        open_r      [GAIN_STAGES];
+  level_t                       level_r;
+  level_t                       level       [    LANES+1];
+  logic                         open_target;
+  ramp_arg_t                    argument_r  [      LANES];
+  logic      [RAMP_INDEX_W-1:0] ramp_index  [      LANES];
+  logic      [ RAMP_FRAC_W-1:0] fraction_r  [      LANES];
+  crb_gate_t                    base_r      [      LANES];
+  crb_gate_t                    rise_r      [      LANES];
+  crb_gate_t                    gain_r      [      LANES];
+  logic                         open_r      [GAIN_STAGES];
 
   // level after each sample, both samples stepped from the registered level
   always_comb begin
@@ -72,16 +73,20 @@ module crb_oc_gate
   end
 
   // table points either side
+  always_comb begin
+    for (int l = 0; l < LANES; l++) begin
+      ramp_index[l] = argument_r[l][RAMP_ARG_W-1:RAMP_FRAC_W];
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
-      logic [RAMP_INDEX_W-1:0] index;
-      index = argument_r[l][RAMP_ARG_W-1:RAMP_FRAC_W];
       fraction_r[l] <= argument_r[l][RAMP_FRAC_W-1:0];
-      base_r[l] <= RAMP_TABLE[index];
-      if (index == RAMP_INDEX_W'(RAMP_POINTS - 1)) begin
+      base_r[l] <= RAMP_TABLE[ramp_index[l]];
+      if (ramp_index[l] == RAMP_INDEX_W'(RAMP_POINTS - 1)) begin
         rise_r[l] <= '0;
       end else begin
-        rise_r[l] <= RAMP_TABLE[index+1] - RAMP_TABLE[index];
+        rise_r[l] <= RAMP_TABLE[ramp_index[l]+1] - RAMP_TABLE[ramp_index[l]];
       end
     end
   end

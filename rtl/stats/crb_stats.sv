@@ -21,6 +21,7 @@ module crb_stats
 );
 
   localparam int INDEX_W = 2;
+  localparam int THRESH_INDEX_W = $clog2(NUM_THRESH);
   localparam logic [LENGTH_W-1:0] LENGTH_RESET = 31'h0000_1000;
 
   typedef enum logic [3:0] {
@@ -69,7 +70,7 @@ module crb_stats
 
   // access decode
   crb_stats_reg_t                      kind;
-  logic           [               3:0] entry;
+  logic           [THRESH_INDEX_W-1:0] entry;
   logic           [       INDEX_W-1:0] chain;
   logic           [       INDEX_W-1:0] unit;
   logic           [       INDEX_W-1:0] sub;

@@ -20,6 +20,8 @@ module crb_align
   localparam int PASSES = ALIGN_LAGS / PASS_LAGS;
   localparam int PASS_WARMUP = PASS_LAGS / LANES;
   localparam int PASS_READS = 1024 + PASS_WARMUP;
+  localparam int PASS_W = $clog2(PASSES);
+  localparam int READ_W = $clog2(PASS_READS);
   localparam int CORR_SUM_W = 44;
   localparam int CORR_OBS_BASE = 3576;
   localparam int CORR_TX_BASE = 3640;
@@ -69,8 +71,8 @@ module crb_align
 
   // buffer reads
   read_t                               read_r;
-  logic           [               3:0] pass_r;
-  logic           [              10:0] word_r;
+  logic           [        PASS_W-1:0] pass_r;
+  logic           [        READ_W-1:0] word_r;
   step_t                               step_r;
   logic                                skip_r;
   logic                                rd_en_r;
@@ -217,7 +219,7 @@ module crb_align
             read_r    <= READ_CORR;
             rd_en_r   <= 1'b1;
             rd_corr_r <= 1'b1;
-            word_r    <= 11'd1;
+            word_r    <= READ_W'(1);
           end else if (est_busy_r && cycle_r == CYCLE_W'(GAIN_START - 1)) begin
             read_r      <= READ_GAIN;
             rd_en_r     <= 1'b1;
@@ -234,13 +236,13 @@ module crb_align
         READ_CORR: begin
           rd_en_r   <= 1'b1;
           rd_corr_r <= 1'b1;
-          if (word_r == 11'(PASS_READS - 1)) begin
+          if (word_r == READ_W'(PASS_READS - 1)) begin
             word_r <= '0;
             pass_r <= pass_r + 1'b1;
           end else begin
             word_r <= word_r + 1'b1;
           end
-          if (pass_r == 4'(PASSES - 1) && word_r == 11'(PASS_READS - 1)) begin
+          if (pass_r == PASS_W'(PASSES - 1) && word_r == READ_W'(PASS_READS - 1)) begin
             read_r <= READ_IDLE;
           end
         end
@@ -277,9 +279,9 @@ module crb_align
       rd_obs_addr_r <= stream_obs_base_r;
       rd_tx_addr_r  <= word_addr_t'(STREAM_TX_BASE);
     end
-    rd_add_r   <= word_r >= 11'(PASS_WARMUP);
-    rd_load_r  <= word_r == 11'(PASS_WARMUP);
-    rd_last_r  <= word_r == 11'(PASS_READS - 1);
+    rd_add_r   <= word_r >= READ_W'(PASS_WARMUP);
+    rd_load_r  <= word_r == READ_W'(PASS_WARMUP);
+    rd_last_r  <= word_r == READ_W'(PASS_READS - 1);
     rd_pairs_r <= step_r >= step_t'(2);
     if (read_r == READ_IDLE) begin
       rd_add_r   <= 1'b0;

@@ -28,6 +28,7 @@ module crb_align_fine
   localparam int REFINE_SCALE_W = 4;
   localparam int REFINE_LIMIT = 16;
   localparam int STEPS = QUOTIENT_W;
+  localparam int STEP_W = $clog2(ROOT_W);
   localparam int DELAY_W = ALIGN_LAG_W + ALIGN_FRAC_W;
   localparam logic [ALIGN_LAG_W-1:0] LAG_LAST = '1;
 
@@ -48,7 +49,7 @@ module crb_align_fine
   typedef logic [ROOT_REM_W-1:0] root_rem_t;
 
   state_t                         state_r;
-  logic        [             4:0] step_r;
+  logic        [      STEP_W-1:0] step_r;
   logic        [       EXP_W-1:0] top_exp_r;
   logic        [    METRIC_W-1:0] value_r       [3];
   radicand_t   [             2:0] radicand;
@@ -73,7 +74,7 @@ module crb_align_fine
   logic                           done_r;
 
   assign edge_peak = !i_refine && ((i_peak == '0) || (i_peak == LAG_LAST));
-  assign divisor   = DIVIDEND_W'({curve_r, 1'b0}) << (5'(STEPS - 1) - step_r);
+  assign divisor   = DIVIDEND_W'({curve_r, 1'b0}) << (STEP_W'(STEPS - 1) - step_r);
 
   // square roots of the three values scaled by 2^16
   for (genvar k = 0; k < 3; k++) begin : g_radicands
@@ -113,7 +114,7 @@ module crb_align_fine
         end
         ROOT: begin
           step_r <= step_r + 1'b1;
-          if (step_r == 5'(ROOT_W - 1)) begin
+          if (step_r == STEP_W'(ROOT_W - 1)) begin
             state_r <= SLOPE;
           end
         end
@@ -125,7 +126,7 @@ module crb_align_fine
         end
         DIVIDE: begin
           step_r <= step_r + 1'b1;
-          if (step_r == 5'(STEPS - 1)) begin
+          if (step_r == STEP_W'(STEPS - 1)) begin
             state_r <= RESULT;
           end
         end

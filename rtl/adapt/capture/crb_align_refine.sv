@@ -62,6 +62,7 @@ module crb_align_refine
   logic signed  [  CORR_W-1:0] norm_re_r;
   logic signed  [  CORR_W-1:0] norm_im_r;
   magnitude_t                  norm_or_r;
+  int                          norm_length;
   logic         [ SHIFT_W-1:0] shift_r;
 
   // interpolated correlations
@@ -69,6 +70,7 @@ module crb_align_refine
   logic                        point_late   [POINTS];
   point_t                      mac_point_r;
   logic         [   TAP_W-1:0] mac_tap_r;
+  logic         [ INDEX_W-1:0] tap_index;
   logic signed  [  CORR_W-1:0] tap_re_r;
   logic signed  [  CORR_W-1:0] tap_im_r;
   logic signed  [  COEF_W-1:0] coef_r;
@@ -140,6 +142,8 @@ module crb_align_refine
     end
   end
 
+  assign norm_length = bit_length(64'(norm_or_r));
+
   always_ff @(posedge i_clk) begin
     if (norm_issue) begin
       norm_re_r    <= i_sum_re[norm_index_r];
@@ -152,9 +156,7 @@ module crb_align_refine
           magnitude_t'(norm_im_r[CORR_W-1] ? -norm_im_r : norm_im_r);
     end
     if (busy_r && step_r == STEP_W'(SHIFT_STEP)) begin
-      int length;
-      length = bit_length(64'(norm_or_r));
-      shift_r <= (length > MAG_W) ? SHIFT_W'(length - MAG_W) : '0;
+      shift_r <= (norm_length > MAG_W) ? SHIFT_W'(norm_length - MAG_W) : '0;
     end
   end
 
@@ -173,12 +175,12 @@ module crb_align_refine
     end
   end
 
+  assign tap_index = mac_tap_r + INDEX_W'(point_late[mac_point_r]);
+
   always_ff @(posedge i_clk) begin
-    logic [INDEX_W-1:0] index;
     if (mac_issue) begin
-      index = mac_tap_r + INDEX_W'(point_late[mac_point_r]);
-      tap_re_r <= i_sum_re[index];
-      tap_im_r <= i_sum_im[index];
+      tap_re_r <= i_sum_re[tap_index];
+      tap_im_r <= i_sum_im[tap_index];
       coef_r   <= align_interp(point_delay[mac_point_r][ALIGN_FRAC_W-1:0], mac_tap_r);
     end
   end

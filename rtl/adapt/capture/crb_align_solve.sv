@@ -31,6 +31,8 @@ module crb_align_solve
   localparam int ROOT_REM_W = ROOT_W + 3;
   localparam int MAG_W = ALIGN_GAIN_W - 1;
   localparam int SHIFT_W = 6;
+  localparam int STEP_W = $clog2(OPERAND_W + 1);
+  localparam int PEAK_SHIFT = 14;
   localparam logic [MAG_W-1:0] MAG_MAX = '1;
   localparam logic [SAMPLE_W-1:0] PEAK_LIMIT = 16'd46341;
 
@@ -61,76 +63,76 @@ module crb_align_solve
   typedef logic [PRODUCT_W-1:0] product_t;
 
   // one pass of each operation, a fixed number of clocks
-  function automatic logic [4:0] op_length(op_t op);
+  function automatic logic [STEP_W-1:0] op_length(op_t op);
     case (op)
       OP_SQUARE_RE, OP_SQUARE_IM, OP_NUMERATOR_RE, OP_NUMERATOR_IM, OP_CROSS,
       OP_GAIN_RE, OP_GAIN_IM, OP_BOUND_PRODUCT:
-      return 5'(OPERAND_W);
-      OP_RHO: return 5'(RHO_W);
-      OP_DIVIDE_RE, OP_DIVIDE_IM: return 5'(QUOTIENT_W + 2);
-      OP_ROOT_GAIN, OP_ROOT_PEAK: return 5'(ROOT_W);
-      default: return 5'd1;
+      return STEP_W'(OPERAND_W);
+      OP_RHO: return STEP_W'(RHO_W);
+      OP_DIVIDE_RE, OP_DIVIDE_IM: return STEP_W'(QUOTIENT_W + 2);
+      OP_ROOT_GAIN, OP_ROOT_PEAK: return STEP_W'(ROOT_W);
+      default: return STEP_W'(1);
     endcase
   endfunction
 
-  logic                        busy_r;
-  op_t                         op_r;
-  logic      [            4:0] step_r;
-  logic                        last_step;
-  logic                        done_r;
+  logic                                 busy_r;
+  op_t                                  op_r;
+  logic      [              STEP_W-1:0] step_r;
+  logic                                 last_step;
+  logic                                 done_r;
 
-  logic      [    CROSS_W-1:0] abs_re_r;
-  logic      [    CROSS_W-1:0] abs_im_r;
-  logic                        negative_re_r;
-  logic                        negative_im_r;
-  logic      [    SHIFT_W-1:0] shift_r;
-  logic      [     NORM_W-1:0] cross_re_r;
-  logic      [     NORM_W-1:0] cross_im_r;
-  logic      [     NORM_W-1:0] tx_power_r;
-  logic      [     NORM_W-1:0] obs_power_r;
-  logic      [    CROSS_W-1:0] joined;
-  int                          norm_length;
+  logic      [             CROSS_W-1:0] abs_re_r;
+  logic      [             CROSS_W-1:0] abs_im_r;
+  logic                                 negative_re_r;
+  logic                                 negative_im_r;
+  logic      [             SHIFT_W-1:0] shift_r;
+  logic      [              NORM_W-1:0] cross_re_r;
+  logic      [              NORM_W-1:0] cross_im_r;
+  logic      [              NORM_W-1:0] tx_power_r;
+  logic      [              NORM_W-1:0] obs_power_r;
+  logic      [             CROSS_W-1:0] joined;
+  int                                   norm_length;
 
-  product_t                    accumulator_r;
-  logic      [  OPERAND_W-1:0] operand_a;
-  logic      [  OPERAND_W-1:0] operand_b;
-  product_t                    product_next;
+  product_t                             accumulator_r;
+  logic      [           OPERAND_W-1:0] operand_a;
+  logic      [           OPERAND_W-1:0] operand_b;
+  product_t                             product_next;
   // the two squares of |c|^2, later of |g|^2, shared for area
-  product_t                    power_term_re_r;
-  product_t                    power_term_im_r;
-  product_t                    denominator_r;
-  product_t                    numerator_re_r;
-  product_t                    numerator_im_r;
-  product_t                    power_product_r;
+  product_t                             power_term_re_r;
+  product_t                             power_term_im_r;
+  product_t                             denominator_r;
+  product_t                             numerator_re_r;
+  product_t                             numerator_im_r;
+  product_t                             power_product_r;
 
-  product_t                    rho_sum;
-  product_t                    threshold_r;
-  logic                        sticky_r;
-  logic                        quality_low_r;
+  product_t                             rho_sum;
+  product_t                             threshold_r;
+  logic                                 sticky_r;
+  logic                                 quality_low_r;
 
-  product_t                    numerator;
+  product_t                             numerator;
   // shared by the divide and both square roots for area
-  logic      [REMAINDER_W-1:0] remainder_r;
-  logic      [  REMAINDER_W:0] trial_remainder;
-  logic      [ QUOTIENT_W-1:0] quotient_r;
-  logic      [   QUOTIENT_W:0] rounded;
-  logic                        overflow_r;
-  logic      [      MAG_W-1:0] magnitude_re_r;
-  logic      [      MAG_W-1:0] magnitude_im_r;
-  logic                        limit_re_r;
-  logic                        limit_im_r;
-  crb_gain_t                   gain_r;
-  logic                        gain_sat_r;
+  logic      [         REMAINDER_W-1:0] remainder_r;
+  logic      [           REMAINDER_W:0] trial_remainder;
+  logic      [          QUOTIENT_W-1:0] quotient_r;
+  logic      [            QUOTIENT_W:0] rounded;
+  logic                                 overflow_r;
+  logic      [               MAG_W-1:0] magnitude_re_r;
+  logic      [               MAG_W-1:0] magnitude_im_r;
+  logic                                 limit_re_r;
+  logic                                 limit_im_r;
+  crb_gain_t                            gain_r;
+  logic                                 gain_sat_r;
 
-  logic      [ RADICAND_W-1:0] radicand;
-  logic      [ RADICAND_W-1:0] gain_power_r;
-  logic      [     ROOT_W-1:0] root_r;
-  logic      [     ROOT_W-1:0] root_next;
-  logic      [ ROOT_REM_W-1:0] root_remainder_next;
-  logic      [     ROOT_W-1:0] root_gain_r;
-  logic      [     ROOT_W-1:0] root_peak_r;
-  logic      [   SAMPLE_W-1:0] v_peak_r;
-  logic      [ PRODUCT_W-15:0] bound;
+  logic      [          RADICAND_W-1:0] radicand;
+  logic      [          RADICAND_W-1:0] gain_power_r;
+  logic      [              ROOT_W-1:0] root_r;
+  logic      [              ROOT_W-1:0] root_next;
+  logic      [          ROOT_REM_W-1:0] root_remainder_next;
+  logic      [              ROOT_W-1:0] root_gain_r;
+  logic      [              ROOT_W-1:0] root_peak_r;
+  logic      [            SAMPLE_W-1:0] v_peak_r;
+  logic      [PRODUCT_W-PEAK_SHIFT-1:0] bound;
 
   // program counter
   assign last_step = step_r == op_length(op_r) - 1'b1;
@@ -202,14 +204,16 @@ module crb_align_solve
   end
 
   assign product_next = ((step_r == '0) ? '0 : (accumulator_r << 1)) +
-      (operand_b[5'(OPERAND_W-1)-step_r] ? PRODUCT_W'(operand_a) : '0);
+      (operand_b[STEP_W'(OPERAND_W-1)-step_r] ? PRODUCT_W'(operand_a) : '0);
 
   // rho times px py from the low bit up, the bits shifted out kept as sticky
   assign rho_sum = ((step_r == '0) ? '0 : accumulator_r) + (i_rho[step_r[3:0]] ? power_product_r : '0);
 
   // restoring divide of numerator 2^15 by the denominator
   assign numerator = (op_r == OP_DIVIDE_IM) ? numerator_im_r : numerator_re_r;
-  assign trial_remainder = {remainder_r, (step_r <= 5'd4) ? numerator[6'(5'd4-step_r)] : 1'b0};
+  assign trial_remainder = {
+    remainder_r, (step_r <= STEP_W'(4)) ? numerator[6'(STEP_W'(4)-step_r)] : 1'b0
+  };
   assign rounded = ((QUOTIENT_W + 1)'(quotient_r) + 1'b1) >> 1;
 
   // square root of |g|^2, then of the observation peak
@@ -230,7 +234,7 @@ module crb_align_solve
   assign joined = abs_re_r | abs_im_r | CROSS_W'(i_tx_power) | CROSS_W'(i_obs_power);
   assign norm_length = bit_length(64'(joined));
 
-  assign bound = (PRODUCT_W - 14)'(accumulator_r >> 14) + (PRODUCT_W - 14)'(2);
+  assign bound = (PRODUCT_W - PEAK_SHIFT)'(accumulator_r >> PEAK_SHIFT) + (PRODUCT_W - PEAK_SHIFT)'(2);
 
   always_ff @(posedge i_clk) begin
     case (op_r)
@@ -317,7 +321,7 @@ module crb_align_solve
         end
       end
       default: begin
-        v_peak_r <= (bound > (PRODUCT_W - 14)'(PEAK_LIMIT)) ? PEAK_LIMIT : SAMPLE_W'(bound);
+        v_peak_r <= (bound > (PRODUCT_W - PEAK_SHIFT)'(PEAK_LIMIT)) ? PEAK_LIMIT : SAMPLE_W'(bound);
       end
     endcase
   end

@@ -1,13 +1,14 @@
 module crb_align_sqrt_step #(
     parameter int ROOT_W = 18,
-    parameter int ROOTS  = 1
+    parameter int ROOTS  = 1,
+    parameter int STEP_W = $clog2(ROOT_W)
 ) (
-    input  logic [      4:0]               i_step,
-    input  logic [ROOTS-1:0][2*ROOT_W-1:0] i_radicand,
-    input  logic [ROOTS-1:0][  ROOT_W-1:0] i_root,
-    input  logic [ROOTS-1:0][    ROOT_W:0] i_remainder,
-    output logic [ROOTS-1:0][  ROOT_W-1:0] o_root,
-    output logic [ROOTS-1:0][  ROOT_W+2:0] o_remainder
+    input  logic [STEP_W-1:0]               i_step,
+    input  logic [ ROOTS-1:0][2*ROOT_W-1:0] i_radicand,
+    input  logic [ ROOTS-1:0][  ROOT_W-1:0] i_root,
+    input  logic [ ROOTS-1:0][    ROOT_W:0] i_remainder,
+    output logic [ ROOTS-1:0][  ROOT_W-1:0] o_root,
+    output logic [ ROOTS-1:0][  ROOT_W+2:0] o_remainder
 );
 
   logic                         first;
@@ -20,7 +21,7 @@ module crb_align_sqrt_step #(
   // one root bit per clock from the top radicand pair down, step 0 starts afresh
   for (genvar k = 0; k < ROOTS; k++) begin : g_roots
     assign remainder[k] = {
-      (first ? '0 : i_remainder[k]), 2'(i_radicand[k] >> {5'(ROOT_W - 1) - i_step, 1'b0})
+      (first ? '0 : i_remainder[k]), 2'(i_radicand[k] >> {STEP_W'(ROOT_W - 1) - i_step, 1'b0})
     };
     assign trial[k] = {1'b0, (first ? '0 : i_root[k]), 2'b01};
     assign fits[k] = remainder[k] >= trial[k];

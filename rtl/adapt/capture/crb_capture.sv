@@ -91,6 +91,7 @@ module crb_capture
   logic         [MEM_RSP_LATENCY-2:0] rsp_err_r;
   logic         [ CAP_RD_LATENCY-1:0] rsp_obs_r;
   logic         [ CAP_RD_LATENCY-1:0] rsp_half_r;
+  logic         [     CAP_WORD_W-1:0] rsp_word;
   logic         [           IQ_W-1:0] rsp_sample_r;
   crb_mem_rsp_t                       rsp_r;
 
@@ -309,10 +310,10 @@ module crb_capture
     rsp_half_r <= {rsp_half_r[CAP_RD_LATENCY-2:0], i_cap_req.addr[0]};
   end
 
+  assign rsp_word = rsp_obs_r[CAP_RD_LATENCY-1] ? obs_rdata_r : tx_rdata_r;
+
   always_ff @(posedge i_clk) begin
-    logic [CAP_WORD_W-1:0] word;
-    word = rsp_obs_r[CAP_RD_LATENCY-1] ? obs_rdata_r : tx_rdata_r;
-    rsp_sample_r <= rsp_half_r[CAP_RD_LATENCY-1] ? word[CAP_WORD_W-1:IQ_W] : word[IQ_W-1:0];
+    rsp_sample_r <= rsp_half_r[CAP_RD_LATENCY-1] ? rsp_word[CAP_WORD_W-1:IQ_W] : rsp_word[IQ_W-1:0];
   end
 
   always_ff @(posedge i_clk) begin

@@ -29,6 +29,7 @@ module crb_lut_synth
   localparam int WORD_W = MEM_DATA_W / 2;
   localparam int ROUNDED_W = P_W - 3;
   localparam int SETUP_CLOCKS = 27;
+  localparam int SETUP_COUNT_W = $clog2(SETUP_CLOCKS);
   localparam int BASIS_IDX_MAX = BASIS_MAX - 1;
   localparam int BRANCH_LAST = NUM_BRANCHES - 1;
   localparam int PEAK_SHIFT = SAMPLE_W - 1 - LUT_ADDR_W;
@@ -50,7 +51,7 @@ module crb_lut_synth
   crb_synth_state_t                                       state_r;
   logic             [    CHAIN_IDX_W-1:0]                 chain_r;
   logic             [     LUT_ADDR_W-1:0]                 peak_bin_r;
-  logic             [                4:0]                 setup_count_r;
+  logic             [  SETUP_COUNT_W-1:0]                 setup_count_r;
   logic             [     LUT_ADDR_W-1:0]                 entry_r;
   logic             [       BRANCH_W-1:0]                 branch_r;
   logic                                                   issue;
@@ -113,7 +114,7 @@ module crb_lut_synth
     end else begin
       case (state_r)
         SYNTH_IDLE: if (i_start) state_r <= SYNTH_SETUP;
-        SYNTH_SETUP: if (setup_count_r == 5'(SETUP_CLOCKS - 1)) state_r <= SYNTH_EVAL;
+        SYNTH_SETUP: if (setup_count_r == SETUP_COUNT_W'(SETUP_CLOCKS - 1)) state_r <= SYNTH_EVAL;
         SYNTH_EVAL: if (issue_last) state_r <= SYNTH_FLUSH;
         SYNTH_FLUSH: if (write_last_r) state_r <= SYNTH_IDLE;
         default: state_r <= SYNTH_IDLE;
@@ -131,7 +132,7 @@ module crb_lut_synth
       entry_r       <= '0;
       branch_r      <= '0;
     end else if (state_r == SYNTH_SETUP) begin
-      setup_count_r <= setup_count_r + 5'd1;
+      setup_count_r <= setup_count_r + SETUP_COUNT_W'(1);
     end else if (issue) begin
       if (32'(branch_r) == BRANCH_LAST) begin
         branch_r <= '0;
@@ -155,7 +156,7 @@ module crb_lut_synth
   end
 
   // coefficient conversion, one basis entry per clock
-  assign conv_issue = (state_r == SYNTH_SETUP) && (setup_count_r <= 5'(BASIS_IDX_MAX));
+  assign conv_issue = (state_r == SYNTH_SETUP) && (setup_count_r <= SETUP_COUNT_W'(BASIS_IDX_MAX));
   assign conv_index = setup_count_r;
 
   for (genvar part = 0; part < 2; part++) begin : g_conv
