@@ -232,8 +232,12 @@ module crb_dpd_actuator
     end
   end
 
-  // the chain field is decoded before the actuator
-  assign unused_lut_wr = ^{i_lut_wr.chain, i_lut_wr.data};
+  // the chain field is decoded before the actuator, and branches above NUM_BRANCHES are not built
+  if (NUM_BRANCHES < NUM_BRANCHES_MAX) begin : g_unused_branches
+    assign unused_lut_wr = ^{i_lut_wr.chain, i_lut_wr.data[NUM_BRANCHES_MAX-1:NUM_BRANCHES]};
+  end else begin : g_all_branches
+    assign unused_lut_wr = ^i_lut_wr.chain;
+  end
 
   // the two writers never meet, because ownership refuses the bus a clock ahead
   for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_access

@@ -105,45 +105,43 @@ module crb_solver
   );
 
   // working memory, operands and solution vector
-  crb_scomplex_t work_vec          [N];
+  crb_scomplex_t work_vec   [N];
   crb_sfloat_t   norm;
   logic          pivot_fail;
-  logic          pivot_nonpositive;
   logic          overflow;
 
   crb_solver_work u_work (
-      .i_clk              (i_clk),
-      .i_rst_n            (i_rst_n),
-      .i_idle             (!busy),
-      .i_used             (used_r),
-      .i_lambda           (cfg_r.lambda),
-      .i_damp_floor       (cfg_r.damp_floor),
-      .i_epsilon          (cfg_r.epsilon),
-      .i_sum              (sum_float_r),
-      .i_rmax             (rmax_r),
-      .i_recip            (recip_r),
-      .i_load_write       (load_write),
-      .i_load_addr        (load_addr),
-      .i_load_data        (load_data),
-      .i_load_cross       (load_cross),
-      .i_load_cross_index (load_cross_index),
-      .i_load_cross_value (load_cross_value),
-      .i_work_re          (work_re),
-      .i_work_raddr       (work_raddr),
-      .i_operand_valid    (operand_valid),
-      .i_operand_kind     (operand_kind),
-      .i_operand_row      (operand_row),
-      .i_operand_col      (operand_col),
-      .i_result           (result),
-      .i_pivot_valid      (pivot_valid),
-      .i_pivot_step       (pivot_step),
-      .i_rsqrt_take       (rsqrt_take),
-      .i_step             (step),
-      .o_vec              (work_vec),
-      .o_norm             (norm),
-      .o_pivot_fail       (pivot_fail),
-      .o_pivot_nonpositive(pivot_nonpositive),
-      .o_overflow         (overflow)
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_idle            (!busy),
+      .i_used            (used_r),
+      .i_lambda          (cfg_r.lambda),
+      .i_damp_floor      (cfg_r.damp_floor),
+      .i_epsilon         (cfg_r.epsilon),
+      .i_sum             (sum_float_r),
+      .i_rmax            (rmax_r),
+      .i_recip           (recip_r),
+      .i_load_write      (load_write),
+      .i_load_addr       (load_addr),
+      .i_load_data       (load_data),
+      .i_load_cross      (load_cross),
+      .i_load_cross_index(load_cross_index),
+      .i_load_cross_value(load_cross_value),
+      .i_work_re         (work_re),
+      .i_work_raddr      (work_raddr),
+      .i_operand_valid   (operand_valid),
+      .i_operand_kind    (operand_kind),
+      .i_operand_row     (operand_row),
+      .i_operand_col     (operand_col),
+      .i_result          (result),
+      .i_pivot_valid     (pivot_valid),
+      .i_pivot_step      (pivot_step),
+      .i_rsqrt_take      (rsqrt_take),
+      .i_step            (step),
+      .o_vec             (work_vec),
+      .o_norm            (norm),
+      .o_pivot_fail      (pivot_fail),
+      .o_overflow        (overflow)
   );
 
   // settings copied at start
@@ -240,11 +238,6 @@ module crb_solver
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     !o_busy |-> unused_zero())
   else $error("crb_solver: coefficient of an unused entry is not zero");
-
-  a_pivot_positive :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    finish && !ill.pivot |-> !pivot_nonpositive)
-  else $error("crb_solver: a pivot was not positive without the pivot flag");
 
 `endif
   // verilog_format: on

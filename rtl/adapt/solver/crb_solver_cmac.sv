@@ -1,5 +1,6 @@
 module crb_solver_cmac
   import crb_adapt_pkg::*;
+  import crb_solver_pkg::*;
 (
     input  logic          i_clk,
     input  logic          i_rst_n,
@@ -90,8 +91,8 @@ module crb_solver_cmac
   logic          product_ovf_any;
 
   assign product_ovf_any = |product_ovf;
-  assign term_re_b = conj_r[CONJ_DEPTH-1] ? product[1] : sign_flip(product[1]);
-  assign term_im_b = conj_r[CONJ_DEPTH-1] ? sign_flip(product[2]) : product[2];
+  assign term_re_b = conj_r[CONJ_DEPTH-1] ? product[1] : negate(product[1]);
+  assign term_im_b = conj_r[CONJ_DEPTH-1] ? negate(product[2]) : product[2];
 
   crb_solver_fadd u_term_re (
       .i_clk     (i_clk),
@@ -121,8 +122,8 @@ module crb_solver_cmac
   logic          acc_ovf_im;
   logic          valid_im;
 
-  assign addend.re = negate_r[ACC_DEPTH-1] ? sign_flip(term.re) : term.re;
-  assign addend.im = negate_r[ACC_DEPTH-1] ? sign_flip(term.im) : term.im;
+  assign addend.re = negate_r[ACC_DEPTH-1] ? negate(term.re) : term.re;
+  assign addend.im = negate_r[ACC_DEPTH-1] ? negate(term.im) : term.im;
 
   crb_solver_fadd u_acc_re (
       .i_clk     (i_clk),
@@ -163,11 +164,6 @@ module crb_solver_cmac
 
   assign o_overflow = o_valid &&
       (product_ovf_r[2*ADD_LATENCY-1] || term_ovf_r[ADD_LATENCY-1] || acc_ovf_re || acc_ovf_im);
-
-  function automatic crb_sfloat_t sign_flip(input crb_sfloat_t value);
-    sign_flip      = value;
-    sign_flip.sign = ~value.sign;
-  endfunction
 
   // verilog_format: off
 `ifndef SYNTHESIS

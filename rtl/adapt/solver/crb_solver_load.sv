@@ -154,23 +154,24 @@ module crb_solver_load
   end
 
   // conversion of both parts
-  logic        load_in_valid;
-  logic        load_in_diag;
-  idx_t        load_in_a;
-  load_desc_t  load_out;
-  crb_sfloat_t conv_re;
-  crb_sfloat_t conv_im;
-  logic        conv_valid;
-  logic        conv_im_valid;
-  logic        load_used;
-  logic        load_pair_used;
+  logic          load_in_valid;
+  logic          load_in_diag;
+  idx_t          load_in_a;
+  load_desc_t    load_out;
+  crb_sfloat_t   conv_re;
+  crb_sfloat_t   conv_im;
+  crb_scomplex_t conv_conjugate;
+  logic          conv_valid;
+  logic          conv_im_valid;
+  logic          load_used;
+  logic          load_pair_used;
 
   assign load_in_valid  = load_r[SUM_DELAY-1].valid;
   assign load_in_diag   = load_r[SUM_DELAY-1].kind == E_DIAG;
   assign load_in_a      = load_r[SUM_DELAY-1].a;
   assign load_out       = load_r[LOAD_LATENCY-1];
   assign load_used      = i_used[load_out.a];
-  assign load_pair_used = i_used[load_out.a] && i_used[load_out.b];
+  assign load_pair_used = load_used && i_used[load_out.b];
 
   crb_solver_fix2sf #(
       .IN_W(ACC_W)
@@ -195,6 +196,9 @@ module crb_solver_load
   );
 
   // working matrix entries, unused rows and columns zero with a unit diagonal
+  assign conv_conjugate.re = conv_re;
+  assign conv_conjugate.im = negate(conv_im);
+
   always_comb begin
     o_write      = load_out.valid;
     o_write_addr = load_out.addr;
@@ -205,14 +209,12 @@ module crb_solver_load
       end
       E_OFF: begin
         if (load_pair_used) begin
-          o_write_data.re = conv_re;
-          o_write_data.im = negate(conv_im);
+          o_write_data = conv_conjugate;
         end
       end
       default: begin
         if (load_used) begin
-          o_write_data.re = conv_re;
-          o_write_data.im = negate(conv_im);
+          o_write_data = conv_conjugate;
         end
       end
     endcase
@@ -278,12 +280,12 @@ module crb_solver_load
 
   // largest undamped diagonal, zero while no entry is used
   logic rmax_valid_r;
+  logic rmax_larger;
   logic rmax_take;
 
+  assign rmax_larger = less(o_rmax, conv_re);
   assign rmax_take = load_out.valid && load_out.kind == E_DIAG && load_used &&
-      (!rmax_valid_r || less(
-      o_rmax, conv_re
-  ));
+      (!rmax_valid_r || rmax_larger);
 
   always_ff @(posedge i_clk) begin
     if (i_start) begin

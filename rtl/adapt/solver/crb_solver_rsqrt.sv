@@ -17,7 +17,7 @@ module crb_solver_rsqrt
   localparam int NEWTON_LATENCY = 10;
   localparam int LATENCY = 2 * NEWTON_LATENCY + 3;
   localparam int EXP_DEPTH = LATENCY - 1;
-  localparam logic [SF_EXP_W-1:0] EXP_HALF_SUM = 8'd190;
+  localparam logic [SF_EXP_W-1:0] EXP_HALF_SUM = SF_EXP_W'(190);
 
   logic [     X_W-1:0] x_1_r;
   logic [SF_EXP_W-1:0] exp_r        [EXP_DEPTH];

@@ -119,6 +119,7 @@ module crb_solver_sched
   idx_t                      update_col_r;
   work_addr_t                update_addr_r;
   idx_t                      back_col_r;
+  idx_t                      walk_row_first;
   logic                      in_scale;
   logic                      in_update;
   logic                      in_back_update;
@@ -138,7 +139,6 @@ module crb_solver_sched
 
   always_comb begin
     issue      = '0;
-    issue.kind = OP_DAMP;
     work_re    = 1'b0;
     work_raddr = '0;
     case (state_r)
@@ -262,13 +262,15 @@ module crb_solver_sched
   end
 
   // walk counters of the scale, update and back substitution streams
+  assign walk_row_first = (state_r == S_FACTOR) ? step_r + idx_t'(2) : idx_t'(1);
+
   always_ff @(posedge i_clk) begin
     if (state_r != S_FACTOR || step_clock_r == step_last) begin
-      scale_row_r <= (state_r == S_FACTOR) ? step_r + idx_t'(2) : idx_t'(1);
+      scale_row_r <= walk_row_first;
       scale_addr_r  <= (state_r == S_FACTOR) ? COL_BASE[step_r+idx_t'(1)] + work_addr_t'(1) :
           work_addr_t'(1);
-      update_row_r <= (state_r == S_FACTOR) ? step_r + idx_t'(2) : idx_t'(1);
-      update_col_r <= (state_r == S_FACTOR) ? step_r + idx_t'(2) : idx_t'(1);
+      update_row_r <= walk_row_first;
+      update_col_r <= walk_row_first;
       update_addr_r <= (state_r == S_FACTOR) ? COL_BASE[step_r+idx_t'(2)] : COL_BASE[1];
     end else begin
       if (in_scale) begin

@@ -30,10 +30,9 @@ module crb_solver_work
     input  idx_t                          i_pivot_step,
     input  logic                          i_rsqrt_take,
     input  idx_t                          i_step,
-    output crb_scomplex_t                 o_vec              [BASIS_MAX],
+    output crb_scomplex_t                 o_vec             [BASIS_MAX],
     output crb_sfloat_t                   o_norm,
     output logic                          o_pivot_fail,
-    output logic                          o_pivot_nonpositive,
     output logic                          o_overflow
 );
 
@@ -255,7 +254,6 @@ module crb_solver_work
   logic        pivot_check;
   logic        pivot_bad;
   logic        pivot_fail_r;
-  logic        pivot_nonpositive_r;
   logic        overflow_r;
   crb_sfloat_t recip_sqrt;
   logic        recip_sqrt_valid;
@@ -266,15 +264,11 @@ module crb_solver_work
 
   always_ff @(posedge i_clk) begin
     if (i_idle) begin
-      pivot_fail_r        <= 1'b0;
-      pivot_nonpositive_r <= 1'b0;
-      overflow_r          <= 1'b0;
+      pivot_fail_r <= 1'b0;
+      overflow_r   <= 1'b0;
     end else begin
       if (pivot_check && pivot_bad) begin
         pivot_fail_r <= 1'b1;
-      end
-      if (pivot_check && (pivot.exp == '0 || pivot.sign)) begin
-        pivot_nonpositive_r <= 1'b1;
       end
       if (mac_overflow && i_result.valid) begin
         overflow_r <= 1'b1;
@@ -299,11 +293,10 @@ module crb_solver_work
   end
 
   // outputs
-  assign o_vec               = work_vec_r;
-  assign o_norm              = norm_r.re;
-  assign o_pivot_fail        = pivot_fail_r;
-  assign o_pivot_nonpositive = pivot_nonpositive_r;
-  assign o_overflow          = overflow_r;
+  assign o_vec        = work_vec_r;
+  assign o_norm       = norm_r.re;
+  assign o_pivot_fail = pivot_fail_r;
+  assign o_overflow   = overflow_r;
 
   // verilog_format: off
 `ifndef SYNTHESIS
@@ -322,6 +315,20 @@ module crb_solver_work
     i_rsqrt_take |-> recip_sqrt_valid)
   else $error("crb_solver_work: reciprocal square root not ready");
 
+  logic pivot_nonpositive_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_idle) begin
+      pivot_nonpositive_r <= 1'b0;
+    end else if (pivot_check && (pivot.exp == '0 || pivot.sign)) begin
+      pivot_nonpositive_r <= 1'b1;
+    end
+  end
+
+  a_pivot_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    pivot_nonpositive_r |-> pivot_fail_r || overflow_r)
+  else $error("crb_solver_work: a pivot was not positive without the pivot flag");
 `endif
   // verilog_format: on
 
