@@ -252,9 +252,12 @@ the timing is as follows.
        Ownership is kept.
 
 A request is outstanding from the clock of ``o_swap_req[c]`` until the clock
-before ``i_swap_done[c]``. A swap done in the clock of the withdrawal or in
-the clock after it was decided before the withdrawal reached the actuator. It
-has taken place, and the withdrawal then has no effect. ``o_swap_req[c]`` and
+before ``i_swap_done[c]``. After an ENABLE[c] clear or a RESET set, a swap done
+in the clock of the withdrawal or in the clock after it was decided before the
+withdrawal reached the actuator. It has taken place, and the withdrawal then
+has no effect. Under a chain reset the actuator decides no swap while the
+flush is high, so a swap done in f + 1 at the latest stands and a later one
+is never made. ``o_swap_req[c]`` and
 ``o_lut_wr`` for chain ``c`` occur only while ``o_lut_own[c]`` is high. An ENABLE[c] that is set
 again while its release runs takes effect after the release, so
 ``o_lut_own[c]`` is low for at least one clock. ``o_lut_tap[c]`` is loaded
@@ -1195,9 +1198,11 @@ Concurrent requests
      - HOLDOFF, LEAD_IN and LEAD_IN_TIMEOUT are taken in the selection
        clock t0, so a write applied in t0 or later, one during a running
        lead-in wait included, reaches the next iteration. A unit takes
-       the capture, rho and solver settings held in the clock before its
-       start pulse p, so a write applied in p - 2 or earlier reaches it and
-       one applied in p - 1 or p reaches the next iteration. A check uses
+       its own settings (the capture unit OBS_DELAY and the clip level, the
+       alignment unit RHO, the solver LAMBDA, DAMP_FLOOR, DIAG_FLOOR,
+       EPSILON and CROSS_FLOOR) held in the clock before its start pulse
+       p, so a write applied in p - 2 or earlier reaches it and one applied
+       in p - 1 or p reaches the next iteration. A check uses
        the thresholds of its check clock.
    * - ENABLE[c] cleared with apply clock a and a swap done of chain c
      - The iteration is aborted in a + 1 and the withdrawal is sent in
@@ -1209,10 +1214,11 @@ Concurrent requests
      - Nothing counts. No interrupt is set, LAST_RESULT and LAST_CLOCKS keep
        their values, no counter counts, and a capture-only capture is not
        held. Figures written at the end of the check clock stay written.
-   * - RESET set and a swap done of the engine's request in clocks a + 1
-       to b
-     - The swap stands and is not counted, as nothing counts during the
-       reset.
+   * - RESET set with apply clock a and a swap done of the engine's
+       request
+     - A swap done in a + 1 to a + 3 stands and is not counted, as nothing
+       counts during the reset. A swap that would have been done in a + 4
+       or later is withdrawn.
    * - ENABLE[c] cleared and set again before ownership has returned
      - The release completes first, then ownership returns.
    * - ENABLE[c] cleared, RESET set or chain reset, and a synthesizer write

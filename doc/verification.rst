@@ -144,7 +144,7 @@ Test plan
      - top: marker_edges
      - passing
    * - requests that meet on one register, memory word or protocol state, placed in the clock that the concurrent request tables of the interface and adaptation engine chapters name, with the meeting itself checked in each case
-     - top: plan_release_write, swap_done_write, flush_plan_events, flush_strobe_edge, underflow_clear_race, droplog_clear_race, droplog_clear_two_stages, lut_read_swap_edge, pulse_read_flip_edge, lut_own_edge, start_state_edge, obs_select_handover, engine_end_races, setting_selection_edge, engine_swap_done_races, basis_capture_edge, check_threshold_edge, strobe_err_clear_race, capture_own_edge, capture_setting_edge, rho_start_edge, solver_start_edge
+     - top: plan_release_write, swap_done_write, flush_plan_events, flush_strobe_edge, underflow_clear_race, droplog_clear_race, droplog_clear_two_stages, lut_read_swap_edge, pulse_read_flip_edge, lut_own_edge, start_state_edge, obs_select_handover, engine_end_races, setting_selection_edge, engine_swap_done_races, adapt_reset_swap_done_races, chain_reset_swap_done_races, basis_capture_edge, check_threshold_edge, strobe_err_clear_race, capture_own_edge, capture_setting_edge, rho_start_edge, solver_start_edge, solver_damping_start_edge, solver_threshold_start_edge, obs_delay_start_edge
      - passing
    * - TDD ramps of every length, output exactly zero after each down ramp
      - unit: conditioner ramps, ramp_turns, trip; top: tdd_ramp, tdd_ramp_corners, oc_trip_ramp, flush_mid_ramp

@@ -74,51 +74,8 @@ uint32_t peek(Env &env, uint16_t addr) {
   return value;
 }
 
-// software owns the banks: identity tables in both, swapped in, predistorter on
-void identity_tables(Env &env) {
-  std::vector<uint32_t> unity(256, 0x4000u), zero(256, 0u);
-  for (int round = 0; round < 2; round++) {
-    for (int c = 0; c < CHAINS; c++) {
-      for (int b = 0; b < BRANCHES; b++) {
-        auto w = env.axi_write(lut_addr(c, b, 0), b == 0 ? unity : zero, 1, uint8_t(b));
-        env.check(w->bresp == crb::AXI_OKAY, format("identity table write of chain %d refused", c));
-      }
-      env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
-    }
-    env.wait_until(
-        [&] {
-          for (int c = 0; c < CHAINS; c++)
-            if (peek(env, chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_SWAP_PENDING) return false;
-          return true;
-        },
-        2 * env.timing.period + 1000, "the identity swaps");
-  }
-  for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
-}
-
-// two noise-like carriers at -50 and +50 MHz on every chain, symbol strobes, observation on
-void traffic(Env &env, double amplitude) {
-  env.reset();
-  env.timing.strobe_on = true;
-  env.timing.first = env.since_reset() + 30;
-  env.timing.period = SYMBOL;
-  env.obs_on = true;
-  for (int c = 0; c < CHAINS; c++) {
-    for (int k = 0; k < CARRIERS && k < 2; k++) {
-      CarrierSource &src = env.source[c][k];
-      src.pattern = CarrierSource::Pattern::RANDOM;
-      src.amplitude = amplitude;
-    }
-    for (int k = 0; k < CARRIERS && k < 2; k++) {
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_FREQ(k)), freq_word(k == 0 ? -50.01 : 50.01));
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_CTRL(k)), (0x4000u << CRB_CAR_CTRL_GAIN_SHIFT) | CRB_CAR_CTRL_ENABLE);
-    }
-    env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
-  }
-  identity_tables(env);
-  env.apb_write_ok(ADAPT_HOLDOFF, 1600);
-  env.apb_write_ok(ADAPT_PEAK_MIN, 0x1000);
-}
+// the identity swaps wait at most two symbols and 1000 clocks
+void traffic(Env &env, double amplitude) { adaptation_traffic(env, amplitude, 2 * SYMBOL + 1000); }
 
 // the number the model keeps of iterations that ended, read before a step of a test
 uint64_t ended(Env &env) { return env.model().engine().iterations_ended(); }
@@ -131,6 +88,17 @@ uint32_t single_iteration(Env &env, int c, uint64_t timeout = 200000) {
   env.run(4);
   return env.apb_read(ADAPT_LAST_RESULT);
 }
+
+// prints and counts a failed check of one case, so that the remaining cases still run
+struct CaseCheck {
+  int index;
+  int &failures;
+  void operator()(bool condition, const std::string &what) const {
+    if (condition) return;
+    std::printf("FAIL case %d: %s\n", index, what.c_str());
+    failures++;
+  }
+};
 
 void expect_reject(Env &env, int c, int reason, const char *what) {
   const uint32_t before = env.apb_read(cnt_reject_reg(c, reason));
@@ -488,14 +456,8 @@ TestRegistrar adapt_reset("adapt_reset", 4000000, [](Env &env) {
     // The clearing write applies two clocks after its setup clock S, so the units run again from S + 4.
     // An AR valid from S + 1 is taken in S + 2 and its first beat reaches the capture unit in S + 4, and
     // a LUT write queued with it follows. The status read is the first transfer the port allows after.
-    auto clear = std::make_shared<ApbOp>();
-    clear->write = true;
-    clear->addr = ADAPT_CTRL;
-    clear->wdata = 0;
-    env.apb_queue(clear);
-    auto status = std::make_shared<ApbOp>();
-    status->addr = ADAPT_STATUS;
-    env.apb_queue(status);
+    auto clear = env.apb_queue(true, ADAPT_CTRL, 0);
+    auto status = env.apb_queue(false, ADAPT_STATUS);
     env.wait_until([&] { return env.apb_current() == clear; }, 100, "the reset clear to start");
     auto read = std::make_shared<AxiBurst>();
     read->addr = CRB_MEM_TX_CAPTURE_BASE;
@@ -775,11 +737,7 @@ int align_judge(Env &env, int index, const AlignCase &k, const AlignSeen &seen, 
               seen.obs_rms, seen.band, seen.gain_sat, seen.quality_low, seen.lag_edge, seen.result, seen.pa_delay,
               seen.pa_gain.real(), seen.pa_gain.imag());
   int failures = 0;
-  auto expect = [&](bool condition, const std::string &what) {
-    if (condition) return;
-    std::printf("FAIL case %d: %s\n", index, what.c_str());
-    failures++;
-  };
+  const CaseCheck expect{index, failures};
   expect(seen.reason() == 5 && int(seen.result & 3u) == k.chain,
          format("LAST_RESULT %08x, expected the low peak rejection of chain %d after the alignment", seen.result,
                 k.chain));
@@ -1082,11 +1040,7 @@ void refine_sweep(Env &env, double offset, RefineCase wanted, int cases) {
                 index, k.chain, true_peak(k), r.peak, r.first, (long long)r.n, (long long)r.w,
                 (long long)r.quotient, r.delay, seen.lag, seen.frac, seen.gain_sat, seen.quality_low, seen.lag_edge,
                 seen.result, hollow ? ", W not positive" : "", limited ? ", quotient limited" : "");
-    auto expect = [&](bool condition, const std::string &what) {
-      if (condition) return;
-      std::printf("FAIL case %d: %s\n", index, what.c_str());
-      failures++;
-    };
+    const CaseCheck expect{index, failures};
     expect(seen.reason() == 5 && int(seen.result & 3u) == k.chain,
            format("LAST_RESULT %08x, expected the low peak rejection of chain %d", seen.result, k.chain));
     expect(r.refined, format("peak lag %d outside the refinement range", r.peak));
@@ -1147,11 +1101,7 @@ TestRegistrar reset_capture_end("reset_capture_end", 1500000, [](Env &env) {
   env.apb_write_ok(ADAPT_CTRL, MODE_CAPTURE);
   env.apb_write_ok(ADAPT_IRQ_ENABLE, 0xf);
   auto timed_write = [&](uint16_t addr, uint32_t data) {
-    auto op = std::make_shared<ApbOp>();
-    op->write = true;
-    op->addr = addr;
-    op->wdata = data;
-    env.apb_queue(op);
+    auto op = env.apb_queue(true, addr, data);
     env.wait_until([&] { return op->done; }, 100, "a register write");
     return op;
   };
@@ -1249,7 +1199,7 @@ void closed_loop_setup(Env &env, const std::string &stimulus, const std::string 
       env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
     }
   }
-  identity_tables(env);
+  identity_luts(env, 2 * env.timing.period + 1000);
   env.obs_on = true;
 }
 

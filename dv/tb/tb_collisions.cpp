@@ -268,11 +268,6 @@ uint64_t last_pending(const Trace &trace, int c, uint64_t done) {
   return t;
 }
 
-void require_signal(Env &env, uint64_t minimum) {
-  env.check(env.compared_nonzero >= minimum, format("only %llu non-zero DAC beats compared, expected at least %llu",
-                                                    ull(env.compared_nonzero), ull(minimum)));
-}
-
 // downlink off everywhere, so that every lead-in wait of the engine times out after T clocks
 void lead_in_timeouts(Env &env, uint32_t mode, uint32_t holdoff, uint32_t timeout) {
   start(env, 0x3000, 0.5);
@@ -336,30 +331,36 @@ void adapt_traffic(Env &env) {
   env.apb_write_ok(adapt_reg(CRB_ADAPT_SAT_LIMIT), CRB_ADAPT_SAT_LIMIT_MASK);
 }
 
-// single-mode iterations on the last chain with a setting written so that its apply clock is two clocks
+struct Setting {
+  uint16_t addr;
+  uint32_t value;
+  std::function<bool(bool)> outcome;
+};
+
+// single-mode iterations on the last chain with each setting written so that its apply clock is two clocks
 // before, one clock before or in the first clock of the step whose unit takes it; only the first reaches
 // the iteration
-void setting_at_unit_start(Env &env, crb::SeqState step, uint16_t addr, uint32_t value,
-                           const std::function<bool(bool)> &outcome) {
+void settings_at_unit_start(Env &env, crb::SeqState step, const std::vector<Setting> &settings) {
   adapt_traffic(env);
   Trace trace(env);
   const int c = CHAINS - 1;
   const uint32_t start_word = CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT;
-  const uint32_t reset_value = env.apb_read(addr);
+  std::vector<uint32_t> reset_values;
+  for (const Setting &setting : settings) reset_values.push_back(env.apb_read(setting.addr));
   env.apb_write_ok(adapt_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_SINGLE);
   env.apb_write_ok(adapt_reg(CRB_ADAPT_ENABLE), CRB_ADAPT_ENABLE_CHAIN(c));
   env.run(10);
 
-  auto iteration = [&](int offset, uint64_t latency) {
+  auto iteration = [&](const Setting *setting, int offset, uint64_t latency) {
     const uint64_t before = env.model().engine().iterations_ended();
     auto go = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused");
-    if (latency != 0) {
+    if (setting) {
       const uint64_t apply = go->apply_clock + latency + uint64_t(offset);
-      auto op = place(env, apply, true, addr, value);
+      auto op = place(env, apply, true, setting->addr, setting->value);
       finish_placed(env, op, apply);
-      env.check(!op->slverr, format("write of %04x refused", addr));
+      env.check(!op->slverr, format("write of %04x refused", setting->addr));
     }
     env.wait_until([&] { return env.model().engine().iterations_ended() > before; }, 300000, "the iteration");
     wait_engine_idle(env);
@@ -370,29 +371,51 @@ void setting_at_unit_start(Env &env, crb::SeqState step, uint16_t addr, uint32_t
     return trace.find(from, [&](uint64_t t) { return trace.engine(t) == step; });
   };
 
-  const uint64_t calibration = iteration(0, 0);
+  const uint64_t calibration = iteration(nullptr, 0, 0);
   const uint64_t p0 = first_in(calibration);
   env.check(p0 != 0, "the calibration iteration did not reach the step");
-  env.check(!outcome(false), "the calibration iteration already shows the setting");
+  for (const Setting &setting : settings)
+    env.check(!setting.outcome(false), format("the calibration iteration already shows %04x", setting.addr));
   const uint64_t latency = p0 - calibration;
   std::printf("start pulse %llu clocks after the START apply clock\n", ull(latency));
 
-  for (int offset = -2; offset <= 0; offset++) {
-    env.run(200);
-    const uint64_t go = iteration(offset, latency);
-    const uint64_t p = go + latency;
-    env.check(trace.engine(p - 1) == crb::SeqState::CHECK && trace.engine(p) == step && first_in(go) == p,
-              format("offset %d: the start pulse is not in clock %llu", offset, ull(p)));
-    const bool taken = outcome(offset == -2);
-    env.check(taken == (offset == -2),
-              format("%04x written with apply clock %d from the start pulse: %s by the iteration", addr, offset,
-                     taken ? "taken" : "not taken"));
-    env.apb_write_ok(addr, reset_value);
+  for (size_t n = 0; n < settings.size(); n++) {
+    const Setting &setting = settings[n];
+    for (int offset = -2; offset <= 0; offset++) {
+      env.run(200);
+      const uint64_t go = iteration(&setting, offset, latency);
+      const uint64_t p = go + latency;
+      env.check(trace.engine(p - 1) == crb::SeqState::CHECK && trace.engine(p) == step && first_in(go) == p,
+                format("%04x, offset %d: the start pulse is not in clock %llu", setting.addr, offset, ull(p)));
+      const bool taken = setting.outcome(offset == -2);
+      env.check(taken == (offset == -2),
+                format("%04x written with apply clock %d from the start pulse: %s by the iteration", setting.addr,
+                       offset, taken ? "taken" : "not taken"));
+      env.apb_write_ok(setting.addr, reset_values[n]);
+    }
   }
+}
+
+void setting_at_unit_start(Env &env, crb::SeqState step, uint16_t addr, uint32_t value,
+                           const std::function<bool(bool)> &outcome) {
+  settings_at_unit_start(env, step, {{addr, value, outcome}});
 }
 
 uint32_t result_word(int c, int reason) {
   return uint32_t(c) | CRB_ADAPT_RESULT_REJECTED | uint32_t(reason) << CRB_ADAPT_RESULT_REASON_SHIFT;
+}
+
+// outcome of a solver setting that sets one solver flag and rejects the iteration when it is taken
+std::function<bool(bool)> solver_flag(Env &env, uint32_t flag, const char *name) {
+  const int c = CHAINS - 1;
+  return [&env, c, flag, name](bool reached) {
+    const uint32_t ill = env.apb_read(adapt_reg(CRB_ADAPT_LAST_ILL));
+    const uint32_t result = env.apb_read(adapt_reg(CRB_ADAPT_LAST_RESULT));
+    const uint32_t expected = reached ? result_word(c, CRB_ADAPT_REASON_ILL) : uint32_t(c) | CRB_ADAPT_RESULT_SWAPPED;
+    env.check(result == expected,
+              format("%s: LAST_ILL %x, LAST_RESULT %08x, expected %08x", name, ill, result, expected));
+    return bool(ill & flag);
+  };
 }
 
 }  // namespace
@@ -1140,9 +1163,21 @@ TestRegistrar setting_selection_edge("setting_selection_edge", 100000, [](Env &e
   env.apb_write_ok(adapt_reg(CRB_ADAPT_ENABLE), 0);
 });
 
-// single mode: ENABLE cleared and RESET set so that the abort, the withdrawal or the reset meets the swap
-// done of the engine's own swap or comes one or two clocks before it
-TestRegistrar engine_swap_done_races("engine_swap_done_races", 1500000, [](Env &env) {
+namespace {
+
+enum class Withdrawal { ENABLE, RESET, CHAIN_RESET };
+
+struct SwapRace {
+  Withdrawal cause;
+  int offset;
+  bool counted;
+  bool stands;
+  const char *name;
+};
+
+// single mode with START at the strobe phase of a calibration iteration, so that the engine's swap done
+// keeps its clock ts; each case applies its withdrawal cause in ts + offset
+void swap_done_races(Env &env, const std::vector<SwapRace> &cases) {
   adapt_traffic(env);
   Trace trace(env);
   const int c = CHAINS - 1;
@@ -1172,23 +1207,7 @@ TestRegistrar engine_swap_done_races("engine_swap_done_races", 1500000, [](Env &
   const uint64_t latency = ts0 - go0;
   std::printf("swap done %llu clocks after the START apply clock\n", ull(latency));
 
-  // case: the write, its apply clock from the swap done, and whether the iteration counts
-  const struct Case {
-    bool reset;
-    int offset;
-    bool counted;
-    bool stands;
-    const char *name;
-  } cases[] = {
-      {false, -4, false, false, "ENABLE cleared, withdrawal two clocks before the swap done"},
-      {false, -3, false, true, "ENABLE cleared, withdrawal in the clock before the swap done"},
-      {false, -2, false, true, "ENABLE cleared, withdrawal in the swap done clock"},
-      {false, -1, true, true, "ENABLE cleared, abort in the swap done clock"},
-      {false, 0, true, true, "ENABLE cleared in the swap done clock"},
-      {true, -1, false, true, "RESET set, swap done in a + 1"},
-      {true, 0, false, true, "RESET set in the swap done clock, END in a + 1"},
-  };
-  for (const Case &k : cases) {
+  for (const SwapRace &k : cases) {
     env.apb_write_ok(irq, 0xf);
     const uint32_t done_before = env.apb_read(done_counter);
     const uint32_t result_before = env.apb_read(result);
@@ -1201,11 +1220,32 @@ TestRegistrar engine_swap_done_races("engine_swap_done_races", 1500000, [](Env &
     env.check(!start_op->slverr, format("%s: START refused", k.name));
     const uint64_t ts = go + latency;
     const uint64_t apply = ts + uint64_t(k.offset);
-    const uint32_t value = k.reset ? (CRB_ADAPT_MODE_SINGLE | CRB_ADAPT_CTRL_RESET) : 0u;
-    auto op = place(env, apply, true, k.reset ? ctrl : enable, value);
+
+    // the abort clock is a + 1 after a register write and the first flush clock a + 2 after a chain reset
+    uint16_t addr = enable;
+    uint32_t value = 0, restore = CRB_ADAPT_ENABLE_CHAIN(c);
+    uint64_t abort = apply + 1;
+    if (k.cause == Withdrawal::RESET) {
+      addr = ctrl;
+      value = CRB_ADAPT_MODE_SINGLE | CRB_ADAPT_CTRL_RESET;
+      restore = CRB_ADAPT_MODE_SINGLE;
+    } else if (k.cause == Withdrawal::CHAIN_RESET) {
+      addr = CRB_CTRL;
+      restore = peek(env, CRB_CTRL) & ~CRB_CTRL_CHAIN_RESET(c);
+      value = restore | CRB_CTRL_CHAIN_RESET(c);
+      abort = apply + 2;
+    }
+    auto op = place(env, apply, true, addr, value);
     finish_placed(env, op, apply);
     env.check(!op->slverr, format("%s: write refused", k.name));
     env.run(20);
+    env.check(trace.engine(std::min(abort, ts)) == crb::SeqState::SWAP,
+              format("%s: the engine is not in SWAP in clock %lld from the swap done", k.name,
+                     (long long)(std::min(abort, ts) - ts)));
+    if (k.cause == Withdrawal::CHAIN_RESET)
+      env.check(trace.flushed(c, abort) && !trace.flushed(c, abort - 1),
+                format("%s: the flush does not start in clock %lld from the swap done", k.name,
+                       (long long)(abort - ts)));
     const uint64_t done_clock = trace.find(go, [&](uint64_t t) { return trace.at(t).swap_done[c]; });
     if (k.stands)
       env.check(done_clock == ts, format("%s: swap done %lld clocks from its clock, state %d there", k.name,
@@ -1214,7 +1254,7 @@ TestRegistrar engine_swap_done_races("engine_swap_done_races", 1500000, [](Env &
       env.check(done_clock == 0, format("%s: swap done %lld clocks from its clock after the withdrawal", k.name,
                                         (long long)(done_clock - ts)));
 
-    if (k.reset) env.apb_write_ok(ctrl, CRB_ADAPT_MODE_SINGLE);
+    if (k.cause != Withdrawal::ENABLE) env.apb_write_ok(addr, restore);
     wait_engine_idle(env);
     env.run(4);
     const uint32_t done_after = env.apb_read(done_counter);
@@ -1234,9 +1274,47 @@ TestRegistrar engine_swap_done_races("engine_swap_done_races", 1500000, [](Env &
                 format("%s: DONE %u (was %u), LAST_RESULT %08x (was %08x), IRQ_STATUS %x, expected nothing counted",
                        k.name, done_after, done_before, result_after, result_before, irq_after));
     }
-    if (!k.reset) env.apb_write_ok(enable, CRB_ADAPT_ENABLE_CHAIN(c));
+    if (k.cause == Withdrawal::ENABLE) env.apb_write_ok(enable, restore);
     env.run(2 * SYMBOL_CLOCKS);
   }
+}
+
+}  // namespace
+
+// ENABLE cleared and RESET set so that the abort, the withdrawal or the reset meets the engine's swap done
+// or comes one or two clocks before it
+TestRegistrar engine_swap_done_races("engine_swap_done_races", 1500000, [](Env &env) {
+  swap_done_races(env, {
+                           {Withdrawal::ENABLE, -4, false, false, "ENABLE cleared, withdrawal two clocks before the swap done"},
+                           {Withdrawal::ENABLE, -3, false, true, "ENABLE cleared, withdrawal in the clock before the swap done"},
+                           {Withdrawal::ENABLE, -2, false, true, "ENABLE cleared, withdrawal in the swap done clock"},
+                           {Withdrawal::ENABLE, -1, true, true, "ENABLE cleared, abort in the swap done clock"},
+                           {Withdrawal::ENABLE, 0, true, true, "ENABLE cleared in the swap done clock"},
+                           {Withdrawal::RESET, -1, false, true, "RESET set, swap done in a + 1"},
+                           {Withdrawal::RESET, 0, false, true, "RESET set in the swap done clock, END in a + 1"},
+                       });
+});
+
+// RESET set so that the withdrawal (a + 2) comes two clocks before, one clock before or in the swap done
+TestRegistrar adapt_reset_swap_done_races("adapt_reset_swap_done_races", 800000, [](Env &env) {
+  swap_done_races(env, {
+                           {Withdrawal::RESET, -4, false, false, "RESET set, withdrawal two clocks before the swap done"},
+                           {Withdrawal::RESET, -3, false, true, "RESET set, withdrawal in the clock before the swap done"},
+                           {Withdrawal::RESET, -2, false, true, "RESET set, withdrawal in the swap done clock"},
+                       });
+});
+
+// chain reset of the adapted chain with its first flush clock f from one clock after to three clocks before
+// the swap done; the flush itself stops the actuator deciding a swap from f on, so a swap due in f + 2 (the
+// clock after the withdrawal) is not made
+TestRegistrar chain_reset_swap_done_races("chain_reset_swap_done_races", 1000000, [](Env &env) {
+  swap_done_races(env, {
+                           {Withdrawal::CHAIN_RESET, -1, true, true, "chain reset, swap done in f - 1"},
+                           {Withdrawal::CHAIN_RESET, -2, true, true, "chain reset, swap done in the abort clock f"},
+                           {Withdrawal::CHAIN_RESET, -3, false, true, "chain reset, swap done with the withdrawal in f + 1"},
+                           {Withdrawal::CHAIN_RESET, -4, false, false, "chain reset, swap due in f + 2"},
+                           {Withdrawal::CHAIN_RESET, -5, false, false, "chain reset, swap due in f + 3"},
+                       });
 });
 
 // single mode with CHECK_OFF, so that t2 = t1: BASIS and TAP writes with apply clock t2 - 1 and t2
@@ -1523,6 +1601,96 @@ TestRegistrar solver_start_edge("solver_start_edge", 1200000, [](Env &env) {
                                                                result, expected));
                           return bool(ill & CRB_ADAPT_ILL_NO_CROSS);
                         });
+});
+
+// LAMBDA at the largest binary32 value, so that the damping product overflows, and DAMP_FLOOR at its
+// negative, so that the pivots are negative; apply clock two before, one before and in the solver start pulse
+TestRegistrar solver_damping_start_edge("solver_damping_start_edge", 1200000, [](Env &env) {
+  settings_at_unit_start(env, crb::SeqState::SOLVE,
+                         {
+                             {adapt_reg(CRB_ADAPT_LAMBDA), 0x7f7fffffu, solver_flag(env, CRB_ADAPT_ILL_PIVOT, "LAMBDA")},
+                             {adapt_reg(CRB_ADAPT_DAMP_FLOOR), 0xff7fffffu,
+                              solver_flag(env, CRB_ADAPT_ILL_PIVOT, "DAMP_FLOOR")},
+                         });
+});
+
+// DIAG_FLOOR at the largest binary32 value (NO_SIGNAL) and EPSILON at 2, which puts every pivot under the
+// threshold; apply clock two before, one before and in the solver start pulse
+TestRegistrar solver_threshold_start_edge("solver_threshold_start_edge", 1200000, [](Env &env) {
+  settings_at_unit_start(env, crb::SeqState::SOLVE,
+                         {
+                             {adapt_reg(CRB_ADAPT_DIAG_FLOOR), 0x7f7fffffu,
+                              solver_flag(env, CRB_ADAPT_ILL_NO_SIGNAL, "DIAG_FLOOR")},
+                             {adapt_reg(CRB_ADAPT_EPSILON), 0x40000000u, solver_flag(env, CRB_ADAPT_ILL_PIVOT, "EPSILON")},
+                         });
+});
+
+// capture-only mode with CHECK_OFF: OBS_DELAY moved from 0 to 512 with apply clock p - 2, p - 1 and p, where
+// p = t2 + 1 is the capture start pulse; one observation beat missing between the ends of the two
+// observation windows sets GAP only with the new delay, and the capture also lasts 512 clocks longer
+TestRegistrar obs_delay_start_edge("obs_delay_start_edge", 200000, [](Env &env) {
+  adapt_traffic(env);
+  Trace trace(env);
+  const int c = CHAINS - 1;
+  const uint32_t holdoff = 20, delay = 512;
+  const uint32_t start_word = CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT;
+  const uint16_t obs_delay = adapt_reg(CRB_ADAPT_OBS_DELAY);
+  env.apb_write_ok(adapt_reg(CRB_ADAPT_HOLDOFF), holdoff);
+  env.apb_write_ok(adapt_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_CAPTURE | CRB_ADAPT_CTRL_CHECK_OFF);
+  env.check(env.apb_read(obs_delay) == 0, "OBS_DELAY is not 0");
+
+  struct Capture {
+    bool gap;
+    uint64_t length;
+  };
+  auto capture = [&](bool placed, int offset) {
+    auto go = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+    env.wait_until([&] { return go->done; }, 100, "START");
+    env.check(!go->slverr, "START refused");
+    const uint64_t p = go->apply_clock + 4 + holdoff;
+
+    // the TX window starts in p + 2, so the observation windows end in p + 8193 and p + 8193 + delay
+    const uint64_t gap = p + 8193 + delay / 2;
+    env.obs_gap_from = env.since_reset() + (gap - env.cycle());
+    env.obs_gap_to = env.obs_gap_from + 1;
+    if (placed) {
+      auto op = place(env, p + uint64_t(offset), true, obs_delay, delay);
+      finish_placed(env, op, p + uint64_t(offset));
+      env.check(!op->slverr, "OBS_DELAY write refused");
+    }
+    env.wait_until([&] { return env.model().engine().state() == crb::SeqState::HOLD; }, 100000, "the held capture");
+    env.run(4);
+    env.check(trace.engine(p - 1) == crb::SeqState::LEAD_IN && trace.engine(p) == crb::SeqState::CAPTURE,
+              format("offset %d: the capture start pulse is not in clock %llu", offset, ull(p)));
+    const uint64_t hold = trace.find(p, [&](uint64_t t) { return trace.engine(t) == crb::SeqState::HOLD; });
+    env.check(hold != 0, "no HOLD clock in the trace");
+    const Capture result{bool(env.apb_read(adapt_reg(CRB_ADAPT_LAST_CAPTURE)) & CRB_ADAPT_CAPTURE_GAP), hold - p};
+    env.apb_write_ok(adapt_reg(CRB_ADAPT_START), CRB_ADAPT_START_RELEASE);
+    wait_engine_idle(env);
+    env.obs_gap_from = env.obs_gap_to = 0;
+    env.apb_write_ok(obs_delay, 0);
+    env.run(10);
+    return result;
+  };
+
+  // both delays set well ahead
+  const Capture before = capture(false, 0);
+  env.apb_write_ok(obs_delay, delay);
+  env.run(10);
+  const Capture after = capture(false, 0);
+  std::printf("capture to HOLD %llu clocks with OBS_DELAY 0 and %llu with %u\n", ull(before.length),
+              ull(after.length), delay);
+  env.check(!before.gap && after.gap && after.length == before.length + delay,
+            format("OBS_DELAY 0 and %u set ahead: GAP %d and %d, %llu and %llu clocks to HOLD", delay, before.gap,
+                   after.gap, ull(before.length), ull(after.length)));
+
+  for (int offset = -2; offset <= 0; offset++) {
+    const Capture seen = capture(true, offset);
+    const Capture &expected = offset == -2 ? after : before;
+    env.check(seen.gap == expected.gap && seen.length == expected.length,
+              format("OBS_DELAY written with apply clock p %+d: GAP %d and %llu clocks to HOLD, expected %d and %llu",
+                     offset, seen.gap, ull(seen.length), expected.gap, ull(expected.length)));
+  }
 });
 
 }  // namespace tb

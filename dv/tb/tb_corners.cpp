@@ -25,23 +25,6 @@ uint32_t tap_word(int mem_delay, int lag) {
 }
 uint32_t cfr_ctrl(int window, bool bypass) { return uint32_t(window) | (bypass ? CRB_CFR_CTRL_BYPASS : 0u); }
 
-uint32_t peek(Env &env, uint16_t addr) {
-  uint32_t value = 0;
-  env.model().regs().peek(addr, &value);
-  return value;
-}
-
-void axi_write_ok(Env &env, uint32_t addr, const std::vector<uint32_t> &data, uint8_t id = 0) {
-  auto b = env.axi_write(addr, data, 1, id);
-  env.check(b->bresp == crb::AXI_OKAY, format("AXI write %05x answered %d", addr, b->bresp));
-}
-
-void require_signal(Env &env, uint64_t minimum) {
-  env.check(env.compared_nonzero >= minimum,
-            format("only %llu non-zero DAC beats compared, expected at least %llu",
-                   (unsigned long long)env.compared_nonzero, (unsigned long long)minimum));
-}
-
 struct Carrier {
   double mhz;
   uint16_t gain;
@@ -75,7 +58,7 @@ void start_traffic(Env &env, const std::vector<Carrier> &plan, double amplitude)
 void wait_plan_free(Env &env, int c) {
   env.wait_until(
       [&] {
-        return (peek(env, chain_reg(c, CRB_CH_STATUS)) &
+        return (register_value(env, chain_reg(c, CRB_CH_STATUS)) &
                 (CRB_CH_STATUS_PLAN_LOCK | CRB_CH_STATUS_PULSE_DRAIN)) == 0;
       },
       4 * SYMBOL_CLOCKS, format("the plan of chain %d to be free", c));
@@ -116,13 +99,6 @@ void prime_pulses(Env &env) {
   }
 }
 
-void swap_tables(Env &env, int c) {
-  env.apb_write_ok(chain_reg(c, CRB_CH_IRQ_STATUS), CRB_CH_IRQ_SWAP_DONE);
-  env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
-  env.wait_until([&] { return (peek(env, chain_reg(c, CRB_CH_IRQ_STATUS)) & CRB_CH_IRQ_SWAP_DONE) != 0; },
-                 4 * SYMBOL_CLOCKS, format("LUT swap of chain %d", c));
-}
-
 void write_table(Env &env, int c, int b, const std::vector<uint32_t> &words) {
   axi_write_ok(env, lut_addr(c, b, 0), words, uint8_t(b));
 }
@@ -141,10 +117,10 @@ struct ToggleLog {
 };
 
 void watch_toggles(Env &env, ToggleLog &log, uint32_t bit) {
-  log.last = (peek(env, chain_reg(0, CRB_CH_STATUS)) & bit) != 0;
+  log.last = (register_value(env, chain_reg(0, CRB_CH_STATUS)) & bit) != 0;
   env.monitors.push_back([&env, &log, bit] {
     if (env.top().i_symbol_strobe) log.strobes++;
-    const bool now = (peek(env, chain_reg(0, CRB_CH_STATUS)) & bit) != 0;
+    const bool now = (register_value(env, chain_reg(0, CRB_CH_STATUS)) & bit) != 0;
     if (now != log.last) log.at.push_back(log.strobes);
     log.last = now;
   });
@@ -498,12 +474,12 @@ bool request_at(Env &env, uint16_t addr, uint32_t status_bit, uint64_t last, int
   op->addr = addr;
   op->wdata = 1;
   env.apb_queue(op);
-  const uint32_t before = peek(env, chain_reg(0, CRB_CH_STATUS)) & status_bit;
+  const uint32_t before = register_value(env, chain_reg(0, CRB_CH_STATUS)) & status_bit;
   env.wait_until([&] { return op->done; }, 100, "the request");
   env.check(!op->slverr && op->apply_clock == apply,
             format("request for clock %llu applied in %llu", (unsigned long long)apply,
                    (unsigned long long)op->apply_clock));
-  env.wait_until([&] { return (peek(env, chain_reg(0, CRB_CH_STATUS)) & status_bit) != before; },
+  env.wait_until([&] { return (register_value(env, chain_reg(0, CRB_CH_STATUS)) & status_bit) != before; },
                  3 * SYMBOL_CLOCKS, "the flip");
   return env.cycle() < strobe + SYMBOL_CLOCKS;
 }
@@ -519,7 +495,7 @@ TestRegistrar marker_edges("marker_edges", 400000, [](Env &env) {
     for (int round = 0; round < 2; round++) {
       for (int b = 0; b < BRANCHES; b++)
         write_table(env, c, b, rising_table(b ? 0.0 : 0.8 - 0.2 * round, 0.3, 0.7 * b + round));
-      swap_tables(env, c);
+      swap_luts(env, c);
     }
     env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
   }
@@ -550,7 +526,7 @@ TestRegistrar dpd_tap_sweep("dpd_tap_sweep", 800000, [](Env &env) {
     for (int c = 0; c < CHAINS; c++) {
       for (int b = 0; b < BRANCHES; b++)
         write_table(env, c, b, b == 0 ? rising_table(0.6, 0.8, 0.0) : rising_table(0.0, 0.4, 1.1 * b));
-      swap_tables(env, c);
+      swap_luts(env, c);
     }
   for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
 
@@ -572,7 +548,7 @@ TestRegistrar dpd_tap_sweep("dpd_tap_sweep", 800000, [](Env &env) {
       env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
     }
     for (int c = 0; c < CHAINS; c++) {
-      env.wait_until([&] { return (peek(env, chain_reg(c, CRB_CH_IRQ_STATUS)) & CRB_CH_IRQ_SWAP_DONE) != 0; },
+      env.wait_until([&] { return (register_value(env, chain_reg(c, CRB_CH_IRQ_STATUS)) & CRB_CH_IRQ_SWAP_DONE) != 0; },
                      2 * SYMBOL_CLOCKS, format("LUT swap of chain %d", c));
       for (int b = 0; b < BRANCHES; b++) {
         const uint32_t active = env.apb_read(chain_reg(c, CRB_CH_DPD_TAP_ACTIVE(b)));
@@ -609,9 +585,9 @@ TestRegistrar dpd_swap_extremes("dpd_swap_extremes", 800000, [](Env &env) {
     extremes[size_t(b)] = words;
   }
   for (int b = 0; b < BRANCHES; b++) write_table(env, c, b, extremes[size_t(b)]);
-  swap_tables(env, c);
+  swap_luts(env, c);
   for (int b = 0; b < BRANCHES; b++) write_table(env, c, b, constant_table(0x00004000u));
-  swap_tables(env, c);
+  swap_luts(env, c);
   env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
   env.run(100);
   const uint32_t sum_sat = clear_and_count(env, chain_reg(c, CRB_CH_CNT_DPD_SAT), 2000);
@@ -627,7 +603,7 @@ TestRegistrar dpd_swap_extremes("dpd_swap_extremes", 800000, [](Env &env) {
     env.check(!env.apb_write(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST), "swap request refused");
     env.check(env.apb_write(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST), "second swap request accepted");
     const uint64_t deadline = env.cycle() + 2 * SYMBOL_CLOCKS;
-    while (!(peek(env, chain_reg(c, CRB_CH_IRQ_STATUS)) & CRB_CH_IRQ_SWAP_DONE)) {
+    while (!(register_value(env, chain_reg(c, CRB_CH_IRQ_STATUS)) & CRB_CH_IRQ_SWAP_DONE)) {
       env.check(env.cycle() < deadline, "timeout waiting for the swap");
       bypass = !bypass;
       env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), bypass ? CRB_CH_CTRL_DPD_BYPASS : 0u);
@@ -645,7 +621,7 @@ TestRegistrar dpd_swap_extremes("dpd_swap_extremes", 800000, [](Env &env) {
   env.check(clear_and_count(env, chain_reg(c, CRB_CH_CNT_DPD_SAT), 2000) == 0, "saturation counted while bypassed");
   env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
   for (int round = 0; round < 2; round++) {
-    if (round) swap_tables(env, c);
+    if (round) swap_luts(env, c);
     env.run(50);
     const uint32_t bank = env.apb_read(chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_LUT_BANK;
     const uint32_t count = clear_and_count(env, chain_reg(c, CRB_CH_CNT_DPD_SAT), 2000);
@@ -791,7 +767,7 @@ TestRegistrar flush_mid_ramp("flush_mid_ramp", 600000, [](Env &env) {
       for (int b = 0; b < BRANCHES; b++)
         write_table(env, c, b, b == 0 ? rising_table(0.7, 0.5, 0.2) : rising_table(0.0, 0.3, 0.9 * b));
       for (int b = 0; b < BRANCHES; b++) env.apb_write_ok(chain_reg(c, CRB_CH_DPD_TAP(b)), tap_word(3 - b % 4, b ? 2 : -2));
-      swap_tables(env, c);
+      swap_luts(env, c);
     }
     env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
     env.apb_write_ok(chain_reg(c, CRB_CH_CFR_CTRL(0)), cfr_ctrl(2, false));

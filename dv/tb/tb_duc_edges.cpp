@@ -26,13 +26,7 @@ uint32_t car_ctrl(bool enable, uint16_t gain) {
   return (uint32_t(gain) << CRB_CAR_CTRL_GAIN_SHIFT) | (enable ? CRB_CAR_CTRL_ENABLE : 0u);
 }
 
-uint32_t peek(Env &env, uint16_t addr) {
-  uint32_t value = 0;
-  env.model().regs().peek(addr, &value);
-  return value;
-}
-
-bool plan_locked(Env &env, int c) { return peek(env, chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_PLAN_LOCK; }
+bool plan_locked(Env &env, int c) { return register_value(env, chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_PLAN_LOCK; }
 
 void wait_plan_idle(Env &env, int c, uint64_t timeout) {
   env.wait_until([&] { return !plan_locked(env, c); }, timeout, format("plan of chain %d to complete", c));
@@ -93,12 +87,6 @@ Sample dac_sample(Env &env, int c, int n) {
   const uint64_t beat = env.top().o_dac_tdata[c];
   const uint32_t word = uint32_t(beat >> (32 * n));
   return {double(int16_t(word & 0xffffu)), double(int16_t(word >> 16))};
-}
-
-void require_signal(Env &env, uint64_t minimum) {
-  env.check(env.compared_nonzero >= minimum,
-            format("only %llu non-zero DAC beats compared, expected at least %llu",
-                   (unsigned long long)env.compared_nonzero, (unsigned long long)minimum));
 }
 
 int sat16(int64_t value) { return int(std::max<int64_t>(-32768, std::min<int64_t>(32767, value))); }

@@ -13,7 +13,6 @@ constexpr uint16_t ENGINE_CTRL = CRB_EXT_ADAPT_BASE + CRB_ADAPT_CTRL;
 constexpr uint16_t ENGINE_ENABLE = CRB_EXT_ADAPT_BASE + CRB_ADAPT_ENABLE;
 constexpr uint16_t ENGINE_START = CRB_EXT_ADAPT_BASE + CRB_ADAPT_START;
 constexpr uint16_t ENGINE_HOLDOFF = CRB_EXT_ADAPT_BASE + CRB_ADAPT_HOLDOFF;
-constexpr uint16_t ENGINE_PEAK_MIN = CRB_EXT_ADAPT_BASE + CRB_ADAPT_PEAK_MIN;
 constexpr uint16_t ENGINE_STATUS = CRB_EXT_ADAPT_BASE + CRB_ADAPT_STATUS;
 constexpr uint16_t ENGINE_IRQ_STATUS = CRB_EXT_ADAPT_BASE + CRB_ADAPT_IRQ_STATUS;
 constexpr uint16_t ENGINE_LEAD_IN = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LEAD_IN;
@@ -86,46 +85,8 @@ uint32_t rejection(int c, uint32_t reason) {
   return uint32_t(c) | CRB_ADAPT_RESULT_REJECTED | reason << CRB_ADAPT_RESULT_REASON_SHIFT;
 }
 
-void dl_low(Env &env) {
-  env.timing.dl_always = false;
-  env.timing.dl_period = uint64_t(1) << 40;
-  env.timing.dl_high = 0;
-}
-
 // noise-like carriers at -50 and +50 MHz on every chain, observation on, identity tables swapped in
-void adapting_traffic(Env &env) {
-  env.reset();
-  env.timing.strobe_on = true;
-  env.timing.first = env.since_reset() + 30;
-  env.timing.period = 1200;
-  env.obs_on = true;
-  for (int c = 0; c < CHAINS; c++) {
-    for (int k = 0; k < CARRIERS && k < 2; k++) {
-      env.source[c][k].pattern = CarrierSource::Pattern::RANDOM;
-      env.source[c][k].amplitude = 0.25;
-      const double mhz = k == 0 ? -50.01 : 50.01;
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_FREQ(k)), uint32_t(int64_t(std::llround(mhz / 737.28 * 4294967296.0))));
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_CTRL(k)), (0x4000u << CRB_CAR_CTRL_GAIN_SHIFT) | CRB_CAR_CTRL_ENABLE);
-    }
-    env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
-  }
-  for (int round = 0; round < 2; round++) {
-    for (int c = 0; c < CHAINS; c++) {
-      write_shadow(env, c, {std::vector<uint32_t>(256, 0x4000u)});
-      env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
-    }
-    env.wait_until(
-        [&] {
-          for (int c = 0; c < CHAINS; c++)
-            if (chain_status(env, c) & CRB_CH_STATUS_SWAP_PENDING) return false;
-          return true;
-        },
-        3 * env.timing.period, "the identity swaps");
-  }
-  for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
-  env.apb_write_ok(ENGINE_HOLDOFF, 1600);
-  env.apb_write_ok(ENGINE_PEAK_MIN, 0x1000);
-}
+void adapting_traffic(Env &env) { adaptation_traffic(env, 0.25, 3 * 1200); }
 
 // one single-mode iteration on chain c that must end with a swap
 void iteration_swapped(Env &env, int c, const std::string &what) {
@@ -235,7 +196,7 @@ TestRegistrar switch_holdoff("switch_holdoff", 600000, [](Env &env) {
 
   for (SeqState step : {SeqState::SETTLE, SeqState::LEAD_IN}) {
     const char *what = step == SeqState::SETTLE ? "override in SETTLE" : "override in LEAD_IN";
-    if (step == SeqState::LEAD_IN) dl_low(env);
+    if (step == SeqState::LEAD_IN) hold_downlink_low(env);
     const uint32_t before = env.apb_read(reject_counter(c, CRB_ADAPT_REASON_SWITCH));
     const uint64_t ended = env.model().engine().iterations_ended();
     env.apb_write_ok(ENGINE_START, start_word(c));
@@ -437,7 +398,7 @@ TestRegistrar lead_in_timeout("lead_in_timeout", 1000000, [](Env &env) {
       moves.push_back({env.cycle(), last});
     }
   });
-  dl_low(env);
+  hold_downlink_low(env);
   env.apb_write_ok(ENGINE_TIMEOUT, first);
   env.apb_write_ok(ENGINE_CTRL, CRB_ADAPT_MODE_CONTINUOUS);
   env.apb_write_ok(ENGINE_ENABLE, (1u << CHAINS) - 1u);
@@ -493,7 +454,7 @@ TestRegistrar lead_in_timeout("lead_in_timeout", 1000000, [](Env &env) {
 TestRegistrar lead_in_timeout_reset("lead_in_timeout_reset", 4400000, [](Env &env) {
   constexpr uint16_t ENGINE_IRQ_ENABLE = CRB_EXT_ADAPT_BASE + CRB_ADAPT_IRQ_ENABLE;
   env.reset();
-  dl_low(env);
+  hold_downlink_low(env);
   const uint32_t timeout = env.apb_read(ENGINE_TIMEOUT);
   const uint32_t holdoff = env.apb_read(ENGINE_HOLDOFF);
   const uint32_t lead_in = env.apb_read(ENGINE_LEAD_IN);
@@ -530,9 +491,7 @@ TestRegistrar lead_in_timeout_reset("lead_in_timeout_reset", 4400000, [](Env &en
     // the last clock of the wait, t1 + T - 1, must still be LEAD_IN
     const uint64_t last = moved + holdoff + t;
     while (env.cycle() + 2 < last) env.tick();
-    auto status = std::make_shared<ApbOp>();
-    status->addr = ENGINE_STATUS;
-    env.apb_queue(status);
+    auto status = env.apb_queue(false, ENGINE_STATUS);
     env.wait_until([&] { return env.apb_idle(); }, 100, format("%s: the status read", what));
     env.check(status->apply_clock == last, format("%s: status read not placed in t1 + T - 1", what));
     env.check((status->rdata & CRB_ADAPT_STATUS_STATE_MASK) == CRB_ADAPT_STATE_LEAD_IN,

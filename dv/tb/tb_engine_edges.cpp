@@ -4,6 +4,7 @@
 #include <map>
 #include <memory>
 #include <string>
+#include <utility>
 #include <vector>
 
 #include "crb_dfe_regs.h"
@@ -46,7 +47,6 @@ constexpr uint64_t SOLUTION_CLOCKS = 4933;
 uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 uint16_t done_counter(int c) { return engine_reg(CRB_ADAPT_CNT_DONE(c)); }
 uint16_t reject_counter(int c, uint32_t reason) { return engine_reg(CRB_ADAPT_CNT_REJECT(c, reason)); }
-uint32_t lut_addr(int c, int b) { return CRB_MEM_LUT_BRANCH(c, b); }
 uint32_t start_word(int c) { return CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT; }
 uint32_t rejection(int c, uint32_t reason) {
   return uint32_t(c) | CRB_ADAPT_RESULT_REJECTED | reason << CRB_ADAPT_RESULT_REASON_SHIFT;
@@ -70,12 +70,6 @@ void wait_ended(Env &env, uint64_t before, uint64_t timeout, const std::string &
 }
 
 uint32_t status_state(uint32_t status) { return status & CRB_ADAPT_STATUS_STATE_MASK; }
-
-void dl_low(Env &env) {
-  env.timing.dl_always = false;
-  env.timing.dl_period = uint64_t(1) << 40;
-  env.timing.dl_high = 0;
-}
 
 // sequencer state of every clock from attach on, kept as the clocks where it changes
 class StateLog {
@@ -135,11 +129,7 @@ std::shared_ptr<ApbOp> access_at(Env &env, bool write, uint16_t addr, uint32_t d
 
 // apply clock of a write that must be accepted
 uint64_t write_now(Env &env, uint16_t addr, uint32_t data, const std::string &what) {
-  auto op = std::make_shared<ApbOp>();
-  op->write = true;
-  op->addr = addr;
-  op->wdata = data;
-  env.apb_queue(op);
+  auto op = env.apb_queue(true, addr, data);
   env.wait_until([&] { return op->done; }, 1000, what);
   env.check(!op->slverr, what + ": refused");
   return op->apply_clock;
@@ -246,45 +236,19 @@ void clear_irq(Env &env, const std::string &what) {
 // noise-like carriers at -50 and +50 MHz on every chain, identity tables in both banks, observation
 // on, every engine interrupt enabled up to o_irq
 void traffic(Env &env) {
-  env.reset();
-  env.timing.strobe_on = true;
-  env.timing.first = env.since_reset() + 30;
-  env.timing.period = SYMBOL;
-  env.obs_on = true;
-  for (int c = 0; c < CHAINS; c++) {
-    for (int k = 0; k < CARRIERS && k < 2; k++) {
-      env.source[c][k].pattern = CarrierSource::Pattern::RANDOM;
-      env.source[c][k].amplitude = 0.25;
-      const double mhz = k == 0 ? -50.01 : 50.01;
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_FREQ(k)), uint32_t(int64_t(std::llround(mhz / 737.28 * 4294967296.0))));
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_CTRL(k)), (0x4000u << CRB_CAR_CTRL_GAIN_SHIFT) | CRB_CAR_CTRL_ENABLE);
-    }
-    env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
-  }
-  for (int round = 0; round < 2; round++) {
-    for (int c = 0; c < CHAINS; c++) {
-      for (int b = 0; b < BRANCHES; b++) {
-        auto write = env.axi_write(lut_addr(c, b), std::vector<uint32_t>(256, b == 0 ? 0x4000u : 0u), 1, uint8_t(b));
-        env.check(write->bresp == crb::AXI_OKAY, format("identity table write of chain %d refused", c));
-      }
-      env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
-    }
-    env.wait_until(
-        [&] {
-          for (int c = 0; c < CHAINS; c++) {
-            uint32_t status = 0;
-            env.model().regs().peek(chain_reg(c, CRB_CH_STATUS), &status);
-            if (status & CRB_CH_STATUS_SWAP_PENDING) return false;
-          }
-          return true;
-        },
-        3 * SYMBOL, "the identity swaps");
-  }
-  for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
-  env.apb_write_ok(ENGINE_HOLDOFF, 1600);
-  env.apb_write_ok(ENGINE_PEAK_MIN, 0x1000);
+  adaptation_traffic(env, 0.25, 3 * SYMBOL);
   env.apb_write_ok(ENGINE_IRQ_ENABLE, ALL_IRQ);
   env.apb_write_ok(CRB_IRQ_ENABLE, CRB_IRQ_BLOCK(0));
+}
+
+// capture-only mode with HOLDOFF 300, LEAD_IN 64 and the given settings, sequencer states logged
+void capture_only(Env &env, StateLog &log, const std::vector<std::pair<uint16_t, uint32_t>> &settings = {}) {
+  traffic(env);
+  env.apb_write_ok(ENGINE_HOLDOFF, 300);
+  env.apb_write_ok(ENGINE_LEAD_IN, 64);
+  for (const auto &setting : settings) env.apb_write_ok(setting.first, setting.second);
+  env.apb_write_ok(ENGINE_CTRL, MODE_CAPTURE);
+  log.attach(env);
 }
 
 // a write of START or RELEASE that the engine must refuse, in the state the caller expects
@@ -301,13 +265,9 @@ void expect_refused(Env &env, uint32_t word, SeqState during, const std::string 
 // Capture-only mode. START and RELEASE in every state that refuses them, and the START requests that
 // are accepted but dropped; counters, interrupts and last figures read back after each.
 TestRegistrar engine_start_refusals("engine_start_refusals", 600000, [](Env &env) {
-  traffic(env);
   const int c = CHAINS - 1, other = (c + 1) % CHAINS;
-  env.apb_write_ok(ENGINE_HOLDOFF, 300);
-  env.apb_write_ok(ENGINE_LEAD_IN, 64);
-  env.apb_write_ok(ENGINE_CTRL, MODE_CAPTURE);
   StateLog log;
-  log.attach(env);
+  capture_only(env, log);
   Record before = record(env);
 
   // refused in IDLE and in the adaptation reset
@@ -354,7 +314,7 @@ TestRegistrar engine_start_refusals("engine_start_refusals", 600000, [](Env &env
   expect_refused(env, start_word(c), SeqState::SETTLE, "START of the same chain in SETTLE");
   expect_refused(env, start_word(other), SeqState::SETTLE, "START of another chain in SETTLE");
   expect_refused(env, CRB_ADAPT_START_RELEASE, SeqState::SETTLE, "RELEASE in SETTLE");
-  dl_low(env);
+  hold_downlink_low(env);
   wait_state(env, SeqState::LEAD_IN, 1000, "LEAD_IN");
   expect_refused(env, start_word(c), SeqState::LEAD_IN, "START in LEAD_IN");
   expect_refused(env, CRB_ADAPT_START_RELEASE, SeqState::LEAD_IN, "RELEASE in LEAD_IN");
@@ -464,7 +424,7 @@ TestRegistrar engine_setting_limits("engine_setting_limits", 1200000, [](Env &en
     if (k.dl)
       env.timing.dl_always = true;
     else
-      dl_low(env);
+      hold_downlink_low(env);
     env.run(k.dl ? 0 : 3 * SYMBOL);
     const Record before = record(env);
 
@@ -566,7 +526,7 @@ TestRegistrar engine_reject_order("engine_reject_order", 1000000, [](Env &env) {
     if (k.gate) {
       env.apb_write_ok(chain_reg(c, CRB_CH_OC_RAMP), 10);
       env.apb_write_ok(ENGINE_LEAD_IN, 0);
-      dl_low(env);
+      hold_downlink_low(env);
       env.run(3000);
       env.apb_write_ok(ENGINE_START, start_word(c));
       env.run(1700);
@@ -586,7 +546,7 @@ TestRegistrar engine_reject_order("engine_reject_order", 1000000, [](Env &env) {
       env.apb_write_ok(ENGINE_CTRL, MODE_SINGLE);
     }
     if (k.uplink) {
-      dl_low(env);
+      hold_downlink_low(env);
       env.run(600);
       env.timing.dl_always = true;
     }
@@ -646,7 +606,7 @@ TestRegistrar engine_enable_steps("engine_enable_steps", 2000000, [](Env &env) {
 
   // an abort of chain c in the given step: DRAIN, nothing recorded
   auto abort_in = [&](SeqState step, int c, uint32_t mask, const std::string &what) {
-    if (step == SeqState::LEAD_IN) dl_low(env);
+    if (step == SeqState::LEAD_IN) hold_downlink_low(env);
     wait_state(env, step, 120000, what + ": the step");
     env.check(env.model().engine().chain() == c, what + ": another chain in the step");
     env.run(20);
@@ -779,7 +739,7 @@ TestRegistrar engine_mode_switch("engine_mode_switch", 1000000, [](Env &env) {
   from = ended(env);
   started = env.cycle();
   env.apb_write_ok(ENGINE_START, start_word(c));
-  dl_low(env);
+  hold_downlink_low(env);
   wait_state(env, SeqState::LEAD_IN, 5000, "single: LEAD_IN");
   env.apb_write_ok(ENGINE_CTRL, MODE_CONTINUOUS);
   env.run(100);
@@ -822,14 +782,9 @@ TestRegistrar engine_mode_switch("engine_mode_switch", 1000000, [](Env &env) {
 // and the last two clocks of CAPTURE, END and the first HOLD clock; a full reset in the first clock
 // of CAPTURE and in END. The check clock between CAPTURE and END is left to engine_check_abort.
 TestRegistrar engine_flush_edges("engine_flush_edges", 600000, [](Env &env) {
-  traffic(env);
   const int c = CHAINS - 1;
-  env.apb_write_ok(ENGINE_HOLDOFF, 300);
-  env.apb_write_ok(ENGINE_LEAD_IN, 64);
-  env.apb_write_ok(ENGINE_CTRL, MODE_CAPTURE);
   StateLog log;
-  log.attach(env);
-
+  capture_only(env, log);
   const uint64_t latency = flush_latency(env, log, c);
 
   // the schedule of an undisturbed capture
@@ -928,14 +883,9 @@ TestRegistrar engine_flush_edges("engine_flush_edges", 600000, [](Env &env) {
 // that check clock are compared between the RTL and the model with reads that the harness does not
 // compare, so that every case runs before the comparison.
 TestRegistrar engine_check_abort("engine_check_abort", 600000, [](Env &env) {
-  traffic(env);
   const int c = CHAINS - 1;
-  env.apb_write_ok(ENGINE_HOLDOFF, 300);
-  env.apb_write_ok(ENGINE_LEAD_IN, 64);
-  env.apb_write_ok(ENGINE_PEAK_MIN, 0xffff);
-  env.apb_write_ok(ENGINE_CTRL, MODE_CAPTURE);
   StateLog log;
-  log.attach(env);
+  capture_only(env, log, {{ENGINE_PEAK_MIN, 0xffff}});
   const uint64_t latency = flush_latency(env, log, c);
 
   // check clocks of an undisturbed capture-only capture and of a single-mode iteration ended by PEAK_MIN
@@ -1109,14 +1059,9 @@ TestRegistrar engine_fit_limits("engine_fit_limits", 1200000, [](Env &env) {
 // SYNTH and SWAP. Every START keeps the phase of the symbol strobe of a calibration iteration, so the
 // swap marker falls in the same clock. A swap done in the abort clock completes the iteration.
 TestRegistrar engine_flush_units("engine_flush_units", 1500000, [](Env &env) {
-  traffic(env);
   const int c = CHAINS - 1;
-  env.apb_write_ok(ENGINE_HOLDOFF, 300);
-  env.apb_write_ok(ENGINE_LEAD_IN, 64);
-  env.apb_write_ok(engine_reg(CRB_ADAPT_SAT_LIMIT), CRB_ADAPT_SAT_LIMIT_MASK);
-  env.apb_write_ok(ENGINE_CTRL, MODE_CAPTURE);
   StateLog log;
-  log.attach(env);
+  capture_only(env, log, {{engine_reg(CRB_ADAPT_SAT_LIMIT), CRB_ADAPT_SAT_LIMIT_MASK}});
   const uint64_t latency = flush_latency(env, log, c);
   env.apb_write_ok(ENGINE_CTRL, MODE_SINGLE);
   env.apb_write_ok(ENGINE_ENABLE, CRB_ADAPT_ENABLE_CHAIN(c));

@@ -1,5 +1,6 @@
 #include "tb_env.h"
 
+#include <algorithm>
 #include <cmath>
 #include <cstdarg>
 #include <cstdio>
@@ -206,6 +207,14 @@ void Env::check_reset_ports() {
   check(!top_->o_pready, "o_pready high in full reset");
   for (int c = 0; c < CHAINS; c++) check(!top_->o_dac_tvalid[c], format("o_dac_tvalid[%d] high in full reset", c));
   check(!top_->o_obs_tready, "o_obs_tready high in full reset");
+  check(!top_->o_bvalid && !top_->o_rvalid, "AXI bvalid or rvalid high in full reset");
+  check(!top_->o_pslverr, "o_pslverr high in full reset");
+  check(top_->o_prdata == 0, format("o_prdata %08x in full reset", top_->o_prdata));
+  check(top_->o_obs_chain_sel == 0, format("o_obs_chain_sel %d in full reset", top_->o_obs_chain_sel));
+  check(!top_->o_irq, "o_irq high in full reset");
+  for (int c = 0; c < CHAINS; c++)
+    check(top_->o_dac_tdata[c] == 0, format("o_dac_tdata[%d] %016llx in full reset", c,
+                                            (unsigned long long)top_->o_dac_tdata[c]));
 }
 
 void Env::abort_transfers() {
@@ -216,15 +225,17 @@ void Env::abort_transfers() {
     }
     queue.clear();
   };
-  if (apb_active_) apb_queue_.push_front(apb_active_);
-  for (auto &op : apb_queue_) {
-    op->aborted = true;
-    op->done = true;
+  if (!apb_hold_in_reset) {
+    if (apb_active_) apb_queue_.push_front(apb_active_);
+    for (auto &op : apb_queue_) {
+      op->aborted = true;
+      op->done = true;
+    }
+    apb_queue_.clear();
+    apb_active_.reset();
+    apb_gap_ = 0;
+    apb_phase_ = 0;
   }
-  apb_queue_.clear();
-  apb_active_.reset();
-  apb_gap_ = 0;
-  apb_phase_ = 0;
   abort_all(aw_queue_);
   abort_all(w_queue_);
   abort_all(b_queue_);
@@ -247,9 +258,17 @@ void Env::tick() {
 
   if (in_reset_) {
     // the synchronous reset reaches registered ready outputs at the first edge
-    if (reset_clocks_++ > 0) check_reset_ports();
+    if (reset_clocks_++ > 0) {
+      check_reset_ports();
+    } else if (cycle_ > 0) {
+      for (int c = 0; c < CHAINS; c++)
+        check(top_->o_dac_tvalid[c], format("o_dac_tvalid[%d] low in the first clock of full reset", c));
+    }
     model_->reset();
     abort_transfers();
+
+    // a held transfer counts its access clocks again from the first clock after reset
+    if (apb_active_) apb_phase_ = 2;
   } else {
     reset_clocks_ = 0;
     crb::DfeInputs in;
@@ -330,6 +349,7 @@ void Env::compare(const crb::DfeOutputs &out) {
       fail(format("o_dac_tvalid[%d] expected %d seen %d", c, out.dac_tvalid[c], tvalid));
     // tvalid is a register, so it rises in the second clock after the reset
     check(tvalid || since_reset() == 0, format("o_dac_tvalid[%d] low outside full reset", c));
+    check(!tvalid || since_reset() > 0, format("o_dac_tvalid[%d] high in the first clock after full reset", c));
     if (compare_dac && tdata != out.dac_tdata[c])
       fail(format("o_dac_tdata[%d] expected %016llx seen %016llx", c, (unsigned long long)out.dac_tdata[c],
                   (unsigned long long)tdata));
@@ -359,8 +379,18 @@ void Env::compare(const crb::DfeOutputs &out) {
 // APB manager
 void Env::apb_queue(const std::shared_ptr<ApbOp> &op) { apb_queue_.push_back(op); }
 
+std::shared_ptr<ApbOp> Env::apb_queue(bool write, uint16_t addr, uint32_t data, uint8_t strb) {
+  auto op = std::make_shared<ApbOp>();
+  op->write = write;
+  op->addr = addr;
+  op->wdata = data;
+  op->strb = strb;
+  apb_queue(op);
+  return op;
+}
+
 void Env::apb_drive() {
-  if (in_reset_) {
+  if (in_reset_ && !apb_hold_in_reset) {
     top_->i_psel = 0;
     top_->i_penable = 0;
     return;
@@ -455,12 +485,7 @@ void Env::apb_sample(const crb::DfeOutputs &out) {
 }
 
 bool Env::apb_write(uint16_t addr, uint32_t data, uint8_t strb) {
-  auto op = std::make_shared<ApbOp>();
-  op->write = true;
-  op->addr = addr;
-  op->wdata = data;
-  op->strb = strb;
-  apb_queue(op);
+  auto op = apb_queue(true, addr, data, strb);
   wait_until([&] { return op->done; }, 1000, format("APB write %04x", addr));
   if (op->aborted) fail(format("APB write %04x aborted by reset", addr));
   return op->slverr;
@@ -471,9 +496,7 @@ void Env::apb_write_ok(uint16_t addr, uint32_t data) {
 }
 
 uint32_t Env::apb_read(uint16_t addr, bool *slverr) {
-  auto op = std::make_shared<ApbOp>();
-  op->addr = addr;
-  apb_queue(op);
+  auto op = apb_queue(false, addr);
   wait_until([&] { return op->done; }, 1000, format("APB read %04x", addr));
   if (op->aborted) fail(format("APB read %04x aborted by reset", addr));
   if (slverr) *slverr = op->slverr;
@@ -736,6 +759,116 @@ void Env::axi_sample_after() {
       std::printf("%llu AXI write %05x beats %d burst %d -> %d\n", (unsigned long long)cycle_, b->addr, b->beats,
                   b->burst, b->bresp);
   }
+}
+
+// shared test steps
+
+namespace {
+
+uint16_t chain_register(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
+
+}  // namespace
+
+uint32_t register_value(Env &env, uint16_t addr) {
+  uint32_t value = 0;
+  env.model().regs().peek(addr, &value);
+  return value;
+}
+
+bool chain_status_has(Env &env, int c, uint32_t bits) {
+  return (register_value(env, chain_register(c, CRB_CH_STATUS)) & bits) != 0;
+}
+
+void require_signal(Env &env, uint64_t minimum) {
+  env.check(env.compared_nonzero >= minimum,
+            format("only %llu non-zero DAC beats compared, expected at least %llu",
+                   (unsigned long long)env.compared_nonzero, (unsigned long long)minimum));
+}
+
+void hold_downlink_low(Env &env) {
+  env.timing.dl_always = false;
+  env.timing.dl_period = uint64_t(1) << 40;
+  env.timing.dl_high = 0;
+}
+
+void axi_write_ok(Env &env, uint32_t addr, const std::vector<uint32_t> &data, uint8_t id) {
+  auto b = env.axi_write(addr, data, 1, id);
+  env.check(b->bresp == crb::AXI_OKAY, format("AXI write %05x answered %d", addr, b->bresp));
+}
+
+// Hann-windowed sinc of 128 taps with zeros 6 taps apart
+std::vector<uint32_t> sinc_pulse_taps(double scale) {
+  std::vector<uint32_t> taps(128);
+  for (int k = 0; k < 128; k++) {
+    const double x = (k - 64) / 6.0;
+    const double sinc = x == 0.0 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
+    const double window = 0.5 - 0.5 * std::cos(2.0 * M_PI * k / 128.0);
+    const int i = int(std::lround(std::min(32767.0, 32767.0 * scale * sinc * window)));
+    taps[size_t(k)] = uint32_t(uint16_t(i));
+  }
+  return taps;
+}
+
+// every stage of chain c, once the plan lock and the drain are over
+void write_pulses(Env &env, int c, double scale) {
+  env.wait_until([&] { return !chain_status_has(env, c, CRB_CH_STATUS_PLAN_LOCK | CRB_CH_STATUS_PULSE_DRAIN); },
+                 4 * 1200, format("the pulse banks of chain %d to be free", c));
+  for (int s = 0; s < STAGES; s++) axi_write_ok(env, CRB_MEM_PULSE_STAGE(c, s), sinc_pulse_taps(scale), uint8_t(s));
+}
+
+// waits for SWAP_DONE, at most four 1200-clock symbols
+void swap_luts(Env &env, int c) {
+  env.apb_write_ok(chain_register(c, CRB_CH_IRQ_STATUS), CRB_CH_IRQ_SWAP_DONE);
+  env.apb_write_ok(chain_register(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
+  env.wait_until([&] { return (register_value(env, chain_register(c, CRB_CH_IRQ_STATUS)) & CRB_CH_IRQ_SWAP_DONE) != 0; },
+                 4 * 1200, format("LUT swap of chain %d", c));
+}
+
+// identity tables swapped into both banks of every chain, predistorter on
+void identity_luts(Env &env, uint64_t swap_timeout) {
+  const std::vector<uint32_t> unity(256, 0x4000u), zero(256, 0u);
+  for (int round = 0; round < 2; round++) {
+    for (int c = 0; c < CHAINS; c++) {
+      for (int b = 0; b < BRANCHES; b++) {
+        auto write = env.axi_write(CRB_MEM_LUT_BRANCH(c, b), b == 0 ? unity : zero, 1, uint8_t(b));
+        env.check(write->bresp == crb::AXI_OKAY, format("identity table write of chain %d refused", c));
+      }
+      env.apb_write_ok(chain_register(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
+    }
+    env.wait_until(
+        [&] {
+          for (int c = 0; c < CHAINS; c++)
+            if (chain_status_has(env, c, CRB_CH_STATUS_SWAP_PENDING)) return false;
+          return true;
+        },
+        swap_timeout, "the identity swaps");
+  }
+  for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_register(c, CRB_CH_CTRL), 0);
+}
+
+// noise-like carriers at -50.01 and +50.01 MHz on every chain with 1200-clock symbols, observation on,
+// identity tables, HOLDOFF 1600 and PEAK_MIN 0x1000
+void adaptation_traffic(Env &env, double amplitude, uint64_t swap_timeout) {
+  env.reset();
+  env.timing.strobe_on = true;
+  env.timing.first = env.since_reset() + 30;
+  env.timing.period = 1200;
+  env.obs_on = true;
+  for (int c = 0; c < CHAINS; c++) {
+    for (int k = 0; k < CARRIERS && k < 2; k++) {
+      env.source[c][k].pattern = CarrierSource::Pattern::RANDOM;
+      env.source[c][k].amplitude = amplitude;
+      const double mhz = k == 0 ? -50.01 : 50.01;
+      env.apb_write_ok(chain_register(c, CRB_CH_CAR_FREQ(k)),
+                       uint32_t(int64_t(std::llround(mhz / 737.28 * 4294967296.0))));
+      env.apb_write_ok(chain_register(c, CRB_CH_CAR_CTRL(k)),
+                       (0x4000u << CRB_CAR_CTRL_GAIN_SHIFT) | CRB_CAR_CTRL_ENABLE);
+    }
+    env.apb_write_ok(chain_register(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
+  }
+  identity_luts(env, swap_timeout);
+  env.apb_write_ok(CRB_EXT_ADAPT_BASE + CRB_ADAPT_HOLDOFF, 1600);
+  env.apb_write_ok(CRB_EXT_ADAPT_BASE + CRB_ADAPT_PEAK_MIN, 0x1000);
 }
 
 }  // namespace tb

@@ -181,12 +181,14 @@ public:
 
   // register port
   void apb_queue(const std::shared_ptr<ApbOp> &op);
+  std::shared_ptr<ApbOp> apb_queue(bool write, uint16_t addr, uint32_t data = 0, uint8_t strb = 0xf);
   bool apb_write(uint16_t addr, uint32_t data, uint8_t strb = 0xf);
   uint32_t apb_read(uint16_t addr, bool *slverr = nullptr);
   void apb_write_ok(uint16_t addr, uint32_t data);
   bool apb_idle() const { return apb_queue_.empty() && !apb_active_; }
   const std::shared_ptr<ApbOp> &apb_current() const { return apb_active_; }
   int apb_gap_max = 0;
+  bool apb_hold_in_reset = false;  // keep psel and penable through a full reset and finish the transfer after it
 
   // memory port
   void axi_queue(const std::shared_ptr<AxiBurst> &burst);
@@ -283,6 +285,18 @@ private:
   bool dac_stall_[TB_CHAINS] = {};
   uint64_t dac_prev_[TB_CHAINS] = {};
 };
+
+// steps shared by tests
+uint32_t register_value(Env &env, uint16_t addr);
+bool chain_status_has(Env &env, int c, uint32_t bits);
+void require_signal(Env &env, uint64_t minimum);
+void hold_downlink_low(Env &env);
+void axi_write_ok(Env &env, uint32_t addr, const std::vector<uint32_t> &data, uint8_t id = 0);
+std::vector<uint32_t> sinc_pulse_taps(double scale);
+void write_pulses(Env &env, int c, double scale);
+void swap_luts(Env &env, int c);
+void identity_luts(Env &env, uint64_t swap_timeout);
+void adaptation_traffic(Env &env, double amplitude, uint64_t swap_timeout);
 
 // tests
 using TestFunction = std::function<void(Env &)>;

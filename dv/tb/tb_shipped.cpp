@@ -17,8 +17,6 @@ constexpr uint64_t SYMBOL_CLOCKS = 1200;
 constexpr uint16_t ADAPT_CTRL = CRB_EXT_ADAPT_BASE + CRB_ADAPT_CTRL;
 constexpr uint16_t ADAPT_ENABLE = CRB_EXT_ADAPT_BASE + CRB_ADAPT_ENABLE;
 constexpr uint16_t ADAPT_STATUS = CRB_EXT_ADAPT_BASE + CRB_ADAPT_STATUS;
-constexpr uint16_t ADAPT_HOLDOFF = CRB_EXT_ADAPT_BASE + CRB_ADAPT_HOLDOFF;
-constexpr uint16_t ADAPT_PEAK_MIN = CRB_EXT_ADAPT_BASE + CRB_ADAPT_PEAK_MIN;
 constexpr uint16_t ADAPT_LAST_RESULT = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LAST_RESULT;
 
 uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
@@ -34,12 +32,6 @@ uint32_t car_ctrl(bool enable, uint16_t gain) {
 
 uint32_t tap_word(int mem_delay, int lag) {
   return uint32_t(mem_delay) << CRB_DPD_TAP_MEM_SHIFT | (uint32_t(lag) & CRB_DPD_TAP_LAG_MASK) << CRB_DPD_TAP_LAG_SHIFT;
-}
-
-uint32_t peek(Env &env, uint16_t addr) {
-  uint32_t value = 0;
-  env.model().regs().peek(addr, &value);
-  return value;
 }
 
 void require_shipped(Env &env) {
@@ -74,13 +66,8 @@ void arm_plan(Env &env, int c, const Plan &carriers) {
 }
 
 void wait_plan_idle(Env &env, int c) {
-  env.wait_until([&] { return (peek(env, chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_PLAN_LOCK) == 0; },
+  env.wait_until([&] { return (register_value(env, chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_PLAN_LOCK) == 0; },
                  4 * SYMBOL_CLOCKS, format("plan of chain %d to complete", c));
-}
-
-void axi_write_ok(Env &env, uint32_t addr, const std::vector<uint32_t> &data, uint8_t id = 0) {
-  auto b = env.axi_write(addr, data, 1, id);
-  env.check(b->bresp == crb::AXI_OKAY, format("AXI write %05x answered %d", addr, b->bresp));
 }
 
 // non-zero DAC beats of every chain, for as long as the test keeps the monitor
@@ -163,7 +150,7 @@ TestRegistrar shipped_carriers("shipped_carriers", 150000, [](Env &env) {
   bool others_locked = false;
   env.monitors.push_back([&] {
     for (int c = 0; c < CHAINS - 1; c++)
-      others_locked |= (peek(env, chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_PLAN_LOCK) != 0;
+      others_locked |= (register_value(env, chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_PLAN_LOCK) != 0;
   });
   arm_plan(env, 3, carrier_plan(3, 1));
   wait_plan_idle(env, 3);
@@ -253,27 +240,6 @@ TestRegistrar shipped_carriers("shipped_carriers", 150000, [](Env &env) {
 });
 
 // CFR generators
-
-std::vector<uint32_t> pulse_shape(double scale) {
-  std::vector<uint32_t> taps(128);
-  for (int k = 0; k < 128; k++) {
-    const double x = (k - 64) / 6.0;
-    const double sinc = x == 0.0 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
-    const double window = 0.5 - 0.5 * std::cos(2.0 * M_PI * k / 128.0);
-    const int i = int(std::lround(std::min(32767.0, 32767.0 * scale * sinc * window)));
-    taps[size_t(k)] = uint32_t(uint16_t(i));
-  }
-  return taps;
-}
-
-void write_pulses(Env &env, int c, double scale) {
-  env.wait_until(
-      [&] {
-        return (peek(env, chain_reg(c, CRB_CH_STATUS)) & (CRB_CH_STATUS_PLAN_LOCK | CRB_CH_STATUS_PULSE_DRAIN)) == 0;
-      },
-      4 * SYMBOL_CLOCKS, format("the pulse banks of chain %d to be free", c));
-  for (int s = 0; s < STAGES; s++) axi_write_ok(env, pulse_addr(c, s, 0), pulse_shape(scale), uint8_t(s));
-}
 
 // Allocations of one stage, seen at the stage's event clock. A generator allocated in clock a
 // is busy for every allocation up to a + 63 (a + 64 for an odd centre), so allocations within
@@ -443,7 +409,7 @@ TestRegistrar shipped_cfr_generators("shipped_cfr_generators", 100000, [](Env &e
   // lock is released the writes go there, where the old bank still drains.
   bool drain_seen = false;
   env.monitors.push_back(
-      [&] { drain_seen |= (peek(env, chain_reg(3, CRB_CH_STATUS)) & CRB_CH_STATUS_PULSE_DRAIN) != 0; });
+      [&] { drain_seen |= (register_value(env, chain_reg(3, CRB_CH_STATUS)) & CRB_CH_STATUS_PULSE_DRAIN) != 0; });
   env.apb_write_ok(chain_reg(3, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
   const uint32_t busy = CRB_CH_STATUS_PLAN_LOCK | CRB_CH_STATUS_PULSE_DRAIN;
   auto draining_only = [](uint32_t status) {
@@ -451,10 +417,10 @@ TestRegistrar shipped_cfr_generators("shipped_cfr_generators", 100000, [](Env &e
   };
   int refused = 0, refused_draining = 0, accepted_after = 0;
   for (int n = 0; n < 1000 && accepted_after < 8; n++) {
-    const uint32_t before = peek(env, chain_reg(3, CRB_CH_STATUS));
+    const uint32_t before = register_value(env, chain_reg(3, CRB_CH_STATUS));
     const int stage = (before & CRB_CH_STATUS_PLAN_LOCK) ? n % STAGES : STAGES - 1;
-    auto write = env.axi_write(pulse_addr(3, stage, 64), {pulse_shape(0.45)[64]}, 1, uint8_t(n % 16));
-    const uint32_t after = peek(env, chain_reg(3, CRB_CH_STATUS));
+    auto write = env.axi_write(pulse_addr(3, stage, 64), {sinc_pulse_taps(0.45)[64]}, 1, uint8_t(n % 16));
+    const uint32_t after = register_value(env, chain_reg(3, CRB_CH_STATUS));
     if (write->bresp != crb::AXI_OKAY) {
       refused++;
       refused_draining += draining_only(before) && draining_only(after);
@@ -517,13 +483,6 @@ uint32_t branch_delays(int b, int round) {
   return tap_word((b + round) % 4, (b + 2 * round) % 5 - 2);
 }
 
-void swap_and_wait(Env &env, int c) {
-  env.apb_write_ok(chain_reg(c, CRB_CH_IRQ_STATUS), CRB_CH_IRQ_SWAP_DONE);
-  env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
-  env.wait_until([&] { return (peek(env, chain_reg(c, CRB_CH_IRQ_STATUS)) & CRB_CH_IRQ_SWAP_DONE) != 0; },
-                 4 * SYMBOL_CLOCKS, format("LUT swap of chain %d", c));
-}
-
 TestRegistrar shipped_lut_branches("shipped_lut_branches", 300000, [](Env &env) {
   require_shipped(env);
   env.reset();
@@ -544,7 +503,7 @@ TestRegistrar shipped_lut_branches("shipped_lut_branches", 300000, [](Env &env) 
   for (int round = 0; round < 2; round++)
     for (int c : chains) {
       for (int b = 0; b < BRANCHES; b++) axi_write_ok(env, lut_addr(c, b, 0), branch_table(c, b, 0), uint8_t(b));
-      swap_and_wait(env, c);
+      swap_luts(env, c);
     }
   for (int c : chains) env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
   env.run(1000);
@@ -569,7 +528,7 @@ TestRegistrar shipped_lut_branches("shipped_lut_branches", 300000, [](Env &env) 
 
       const uint32_t bank = env.apb_read(chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_LUT_BANK;
       env.run(uint64_t(env.rng().range(0, 700)));
-      swap_and_wait(env, c);
+      swap_luts(env, c);
       env.check((env.apb_read(chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_LUT_BANK) != bank,
                 format("chain %d: LUT bank did not flip in round %d", c, round));
       for (int b = 0; b < BRANCHES; b++) {
@@ -592,41 +551,9 @@ TestRegistrar shipped_lut_branches("shipped_lut_branches", 300000, [](Env &env) 
 
 // adaptation engine on a subset of the chains
 
-void identity_tables(Env &env) {
-  std::vector<uint32_t> unity(256, 0x4000u), zero(256, 0u);
-  for (int round = 0; round < 2; round++) {
-    for (int c = 0; c < CHAINS; c++) {
-      for (int b = 0; b < BRANCHES; b++) axi_write_ok(env, lut_addr(c, b, 0), b == 0 ? unity : zero, uint8_t(b));
-      env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
-    }
-    env.wait_until(
-        [&] {
-          for (int c = 0; c < CHAINS; c++)
-            if (peek(env, chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_SWAP_PENDING) return false;
-          return true;
-        },
-        2 * SYMBOL_CLOCKS + 1000, "the identity swaps");
-  }
-  for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
-}
-
 TestRegistrar shipped_adapt_subset("shipped_adapt_subset", 1000000, [](Env &env) {
   require_shipped(env);
-  env.reset();
-  start_timing(env);
-  env.obs_on = true;
-  for (int c = 0; c < CHAINS; c++) {
-    for (int k = 0; k < 2; k++) {
-      env.source[c][k].pattern = CarrierSource::Pattern::RANDOM;
-      env.source[c][k].amplitude = 0.25;
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_FREQ(k)), freq_word(k == 0 ? -50.01 : 50.01));
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_CTRL(k)), car_ctrl(true, CRB_CAR_GAIN_UNITY));
-    }
-    env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
-  }
-  identity_tables(env);
-  env.apb_write_ok(ADAPT_HOLDOFF, 1600);
-  env.apb_write_ok(ADAPT_PEAK_MIN, 0x1000);
+  adaptation_traffic(env, 0.25, 2 * SYMBOL_CLOCKS + 1000);
 
   // every selection the sequencer makes, and the switch position the RTL shows during it
   std::vector<int> selected;

@@ -112,14 +112,8 @@ void arm(Env &env, int c, const std::vector<uint16_t> &gains) {
   env.apb_write_ok(chain_addr(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
 }
 
-bool status_bits(Env &env, int c, uint32_t bits) {
-  uint32_t status = 0;
-  env.model().regs().peek(chain_addr(c, CRB_CH_STATUS), &status);
-  return (status & bits) != 0;
-}
-
 void wait_plan(Env &env, int c) {
-  env.wait_until([&] { return !status_bits(env, c, CRB_CH_STATUS_PLAN_LOCK); }, 4 * SYMBOL,
+  env.wait_until([&] { return !chain_status_has(env, c, CRB_CH_STATUS_PLAN_LOCK); }, 4 * SYMBOL,
                  format("plan of chain %d", c));
 }
 
@@ -140,22 +134,6 @@ void ofdm_traffic(Env &env, double rms_dbfs, int symbols = 4) {
 
 // memories
 
-void axi_write_ok(Env &env, uint32_t addr, const std::vector<uint32_t> &data) {
-  auto b = env.axi_write(addr, data);
-  env.check(b->bresp == crb::AXI_OKAY, format("AXI write %05x answered %d", addr, b->bresp));
-}
-
-std::vector<uint32_t> pulse_taps(double scale) {
-  std::vector<uint32_t> taps(128);
-  for (int k = 0; k < 128; k++) {
-    const double x = (k - 64) / 6.0;
-    const double sinc = x == 0.0 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
-    const double window = 0.5 - 0.5 * std::cos(2.0 * M_PI * k / 128.0);
-    taps[size_t(k)] = uint32_t(uint16_t(int(std::lround(32767.0 * scale * sinc * window))));
-  }
-  return taps;
-}
-
 // a table of gain(r) over r = (i + 0.5) / 256, Q2.14
 std::vector<uint32_t> lut(const std::function<std::complex<double>(double)> &gain) {
   std::vector<uint32_t> words(256);
@@ -166,18 +144,6 @@ std::vector<uint32_t> lut(const std::function<std::complex<double>(double)> &gai
     words[size_t(i)] = pack(int(gi), int(gq));
   }
   return words;
-}
-
-void swap_luts(Env &env, int c) {
-  env.apb_write_ok(chain_addr(c, CRB_CH_IRQ_STATUS), CRB_CH_IRQ_SWAP_DONE);
-  env.apb_write_ok(chain_addr(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
-  env.wait_until(
-      [&] {
-        uint32_t flags = 0;
-        env.model().regs().peek(chain_addr(c, CRB_CH_IRQ_STATUS), &flags);
-        return (flags & CRB_CH_IRQ_SWAP_DONE) != 0;
-      },
-      4 * SYMBOL, format("LUT swap of chain %d", c));
 }
 
 // both banks of chain c get the tables, so the random power-up contents are never used
@@ -196,9 +162,9 @@ void load_luts(Env &env, int c, const std::vector<std::vector<uint32_t>> &tables
 void load_pulses(Env &env, double scale) {
   for (int round = 0; round < 2; round++) {
     for (int c = 0; c < CHAINS; c++) {
-      env.wait_until([&] { return !status_bits(env, c, CRB_CH_STATUS_PLAN_LOCK | CRB_CH_STATUS_PULSE_DRAIN); },
+      env.wait_until([&] { return !chain_status_has(env, c, CRB_CH_STATUS_PLAN_LOCK | CRB_CH_STATUS_PULSE_DRAIN); },
                      4 * SYMBOL, format("pulse banks of chain %d", c));
-      for (int s = 0; s < STAGES; s++) axi_write_ok(env, pulse_word_addr(c, s, 0), pulse_taps(scale));
+      for (int s = 0; s < STAGES; s++) axi_write_ok(env, pulse_word_addr(c, s, 0), sinc_pulse_taps(scale));
       arm(env, c, std::vector<uint16_t>(size_t(CARRIERS), 0x4000));
     }
     for (int c = 0; c < CHAINS; c++) wait_plan(env, c);
@@ -264,17 +230,6 @@ void check_window(Env &env, const WindowResult &r, uint32_t length, const uint32
 }
 
 void clear_done(Env &env) { env.apb_write_ok(stats_addr(sr::IRQ_STATUS), sr::IRQ_DONE); }
-
-// an APB operation queued now, for tests that place apply clocks
-std::shared_ptr<ApbOp> queue(Env &env, bool write, uint16_t addr, uint32_t data = 0, uint8_t strb = 0xf) {
-  auto op = std::make_shared<ApbOp>();
-  op->write = write;
-  op->addr = addr;
-  op->wdata = data;
-  op->strb = strb;
-  env.apb_queue(op);
-  return op;
-}
 
 void settle(Env &env) {
   env.wait_until([&] { return env.apb_idle(); }, 2000, "the APB manager to drain");
@@ -482,12 +437,12 @@ TestRegistrar stats_window("stats_window", 1000000, [](Env &env) {
   std::set<int64_t> command_offsets, read_offsets;
   for (int kind = 0; kind < 3; kind++) {
     for (int delay = 0; delay < 18; delay++) {
-      auto start = queue(env, true, stats_addr(sr::CMD), sr::CMD_START);
+      auto start = env.apb_queue(true, stats_addr(sr::CMD), sr::CMD_START);
       env.run(uint64_t(delay));
       std::shared_ptr<ApbOp> second;
-      if (kind == 0) second = queue(env, true, stats_addr(sr::CMD), sr::CMD_START);
-      if (kind == 1) second = queue(env, true, stats_addr(sr::CMD), sr::CMD_ABORT);
-      if (kind == 2) second = queue(env, false, stats_addr(sr::POWER_LO));
+      if (kind == 0) second = env.apb_queue(true, stats_addr(sr::CMD), sr::CMD_START);
+      if (kind == 1) second = env.apb_queue(true, stats_addr(sr::CMD), sr::CMD_ABORT);
+      if (kind == 2) second = env.apb_queue(false, stats_addr(sr::POWER_LO));
       settle(env);
       const int64_t offset = int64_t(second->apply_clock) - int64_t(start->apply_clock) - int64_t(length);
       (kind == 2 ? read_offsets : command_offsets).insert(offset);
@@ -506,9 +461,9 @@ TestRegistrar stats_window("stats_window", 1000000, [](Env &env) {
   // DONE cleared at every clock around the load; a clear at the load edge t_e + 5 is lost
   std::set<int64_t> clear_offsets;
   for (int delay = 0; delay < 16; delay++) {
-    auto start = queue(env, true, stats_addr(sr::CMD), sr::CMD_START);
+    auto start = env.apb_queue(true, stats_addr(sr::CMD), sr::CMD_START);
     env.run(uint64_t(delay));
-    auto clear = queue(env, true, stats_addr(sr::IRQ_STATUS), sr::IRQ_DONE);
+    auto clear = env.apb_queue(true, stats_addr(sr::IRQ_STATUS), sr::IRQ_DONE);
     settle(env);
     const int64_t offset = int64_t(clear->apply_clock) - int64_t(start->apply_clock) - int64_t(length);
     clear_offsets.insert(offset);
@@ -647,7 +602,7 @@ TestRegistrar prot_power("prot_power", 1000000, [](Env &env) {
   // a 64-sample window; with the limit far under the mean every window trips, so a clear at t_e + 5
   // is lost and every other clear lowers the alarm until the next window
   env.apb_write_ok(prot_addr(pr::ch_power_limit(0)), mean_out / 16);
-  const auto ctrl = queue(env, true, prot_addr(pr::ch_ctrl(0)), pr::CTRL_POWER_EN | 6u << pr::CTRL_WINDOW_SHIFT);
+  const auto ctrl = env.apb_queue(true, prot_addr(pr::ch_ctrl(0)), pr::CTRL_POWER_EN | 6u << pr::CTRL_WINDOW_SHIFT);
   settle(env);
   const uint64_t restart = ctrl->apply_clock;
   env.run(40);
@@ -657,7 +612,7 @@ TestRegistrar prot_power("prot_power", 1000000, [](Env &env) {
   for (uint64_t target = 0; target < 36; target++) {
     while ((env.cycle() + 2 - restart) % 32 != target % 32) env.tick();
     const uint64_t low_before = low_clocks;
-    auto clear = queue(env, true, prot_addr(pr::ALARM), pr::alarm_power(0));
+    auto clear = env.apb_queue(true, prot_addr(pr::ALARM), pr::alarm_power(0));
     settle(env);
     env.wait_until([&] { return env.model().protect().trip(0); }, 100, "the next power trip");
     const uint64_t phase = (clear->apply_clock - restart) % 32;
@@ -743,10 +698,10 @@ TestRegistrar prot_ratio("prot_ratio", 1000000, [](Env &env) {
   const uint32_t both = pr::CTRL_POWER_EN | pr::CTRL_RATIO_EN | 6u << pr::CTRL_WINDOW_SHIFT;
   for (uint64_t k = 3; k <= 12; k++) {
     env.run(60);
-    auto first = queue(env, true, prot_addr(pr::ch_ctrl(0)), both);
+    auto first = env.apb_queue(true, prot_addr(pr::ch_ctrl(0)), both);
     settle(env);
     while (env.cycle() + 2 < first->apply_clock + 32 + k) env.tick();
-    auto second = queue(env, true, prot_addr(pr::ch_ctrl(0)), both);
+    auto second = env.apb_queue(true, prot_addr(pr::ch_ctrl(0)), both);
     settle(env);
     env.check(second->apply_clock == first->apply_clock + 32 + k, "restart not placed");
     env.run(12);
@@ -787,7 +742,7 @@ uint32_t full_scale_window(Env &env, int c, const WindowCase &w, uint32_t p_in, 
   const bool power = (w.enables & pr::CTRL_POWER_EN) && s_out > width * w.power_limit;
   const bool ratio = (w.enables & pr::CTRL_RATIO_EN) && s_in > width * w.floor && 4096 * s_out > s_in * w.ratio;
 
-  auto ctrl = queue(env, true, prot_addr(pr::ch_ctrl(c)), w.enables | uint32_t(w.log2) << pr::CTRL_WINDOW_SHIFT);
+  auto ctrl = env.apb_queue(true, prot_addr(pr::ch_ctrl(c)), w.enables | uint32_t(w.log2) << pr::CTRL_WINDOW_SHIFT);
   settle(env);
   const uint64_t t_e = ctrl->apply_clock + (uint64_t(1) << (w.log2 - 1));
   uint64_t power_rise = 0, ratio_rise = 0;
@@ -952,7 +907,7 @@ TestRegistrar prot_burst_end("prot_burst_end", 2000000, [](Env &env) {
     for (int c = 0; c < CHAINS; c++) {
       env.apb_write_ok(prot_addr(pr::ch_floor(c)), floor);
       env.apb_write_ok(prot_addr(pr::ch_ratio_limit(c)), 2 * pr::RATIO_UNITY);
-      auto ctrl = queue(env, true, prot_addr(pr::ch_ctrl(c)), pr::CTRL_RATIO_EN | uint32_t(log2) << pr::CTRL_WINDOW_SHIFT);
+      auto ctrl = env.apb_queue(true, prot_addr(pr::ch_ctrl(c)), pr::CTRL_RATIO_EN | uint32_t(log2) << pr::CTRL_WINDOW_SHIFT);
       settle(env);
       if (c == 0) restart = ctrl->apply_clock;
     }
@@ -969,7 +924,7 @@ TestRegistrar prot_burst_end("prot_burst_end", 2000000, [](Env &env) {
       env.tick();
       if (env.model().protect().alarm() && env.apb_idle()) {
         trips++;
-        queue(env, true, prot_addr(pr::ALARM), 0xffffffffu);
+        env.apb_queue(true, prot_addr(pr::ALARM), 0xffffffffu);
       }
     }
     env.monitors.clear();
@@ -1022,7 +977,7 @@ TestRegistrar prot_burst_end_long("prot_burst_end_long", 3000000, [](Env &env) {
       longest = std::max(longest, clocks[size_t(c)]);
       env.apb_write_ok(prot_addr(pr::ch_floor(c)), FLOOR);
       env.apb_write_ok(prot_addr(pr::ch_ratio_limit(c)), 2 * pr::RATIO_UNITY);
-      auto ctrl = queue(env, true, prot_addr(pr::ch_ctrl(c)),
+      auto ctrl = env.apb_queue(true, prot_addr(pr::ch_ctrl(c)),
                         pr::CTRL_RATIO_EN | uint32_t(log2[size_t(c)]) << pr::CTRL_WINDOW_SHIFT);
       settle(env);
       restart[size_t(c)] = ctrl->apply_clock;
@@ -1061,7 +1016,7 @@ TestRegistrar prot_burst_end_long("prot_burst_end_long", 3000000, [](Env &env) {
       const uint32_t alarm = env.model().protect().alarm();
       if (alarm && env.apb_idle()) {
         for (int c = 0; c < CHAINS; c++) trips[size_t(c)] += (alarm & pr::alarm_ratio(c)) != 0;
-        queue(env, true, prot_addr(pr::ALARM), 0xffffffffu);
+        env.apb_queue(true, prot_addr(pr::ALARM), 0xffffffffu);
       }
     }
     env.monitors.clear();
@@ -1106,10 +1061,10 @@ TestRegistrar stats_resets("stats_resets", 1000000, [](Env &env) {
     env.apb_write_ok(CRB_CTRL, CRB_CTRL_CHAIN_RESET(c));
     env.run(uint64_t(env.rng().range(10, 400)));
     env.apb_read(stats_addr(sr::STATUS));
-    auto release = queue(env, true, CRB_CTRL, 0);
-    auto status = queue(env, false, stats_addr(sr::STATUS));
-    queue(env, false, prot_addr(pr::ch_out_power(c)));
-    auto alarm = queue(env, false, prot_addr(pr::ALARM));
+    auto release = env.apb_queue(true, CRB_CTRL, 0);
+    auto status = env.apb_queue(false, stats_addr(sr::STATUS));
+    env.apb_queue(false, prot_addr(pr::ch_out_power(c)));
+    auto alarm = env.apb_queue(false, prot_addr(pr::ALARM));
     settle(env);
     // the flush ends two clocks after the release's apply clock; the next transfer starts a clock later
     env.check(status->apply_clock == release->apply_clock + 5,
@@ -1125,9 +1080,9 @@ TestRegistrar stats_resets("stats_resets", 1000000, [](Env &env) {
   // zero delayed input, and its powers are read before the next window is decided
   for (int n = 0; n < 8; n++) {
     const int c = n % CHAINS;
-    queue(env, true, CRB_CTRL, CRB_CTRL_CHAIN_RESET(c));
+    env.apb_queue(true, CRB_CTRL, CRB_CTRL_CHAIN_RESET(c));
     env.run(uint64_t(2 * n));
-    auto release = queue(env, true, CRB_CTRL, 0);
+    auto release = env.apb_queue(true, CRB_CTRL, 0);
     settle(env);
     env.run(release->apply_clock + 290 - env.cycle());
     env.apb_read(prot_addr(pr::ch_in_power(c)));
@@ -1140,12 +1095,12 @@ TestRegistrar stats_resets("stats_resets", 1000000, [](Env &env) {
   env.set_reset(true);
   env.run(uint64_t(env.rng().range(1, 8)));
   env.set_reset(false);
-  auto first = queue(env, false, stats_addr(sr::STATUS));
+  auto first = env.apb_queue(false, stats_addr(sr::STATUS));
   env.tick();
   env.check(env.top().i_psel, "the read did not start in the first clock after the reset");
   settle(env);
   env.check(first->rdata == 0 && !first->slverr, "STATUS after the full reset");
-  auto alarm = queue(env, false, prot_addr(pr::ALARM));
+  auto alarm = env.apb_queue(false, prot_addr(pr::ALARM));
   env.tick();
   settle(env);
   env.check(alarm->rdata == 0, "alarm kept by the full reset");

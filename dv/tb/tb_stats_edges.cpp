@@ -34,16 +34,6 @@ unsigned long long ull(uint64_t v) { return (unsigned long long)v; }
 
 // register port
 
-std::shared_ptr<ApbOp> queue(Env &env, bool write, uint16_t addr, uint32_t data = 0, uint8_t strb = 0xf) {
-  auto op = std::make_shared<ApbOp>();
-  op->write = write;
-  op->addr = addr;
-  op->wdata = data;
-  op->strb = strb;
-  env.apb_queue(op);
-  return op;
-}
-
 void settle(Env &env) { env.wait_until([&] { return env.apb_idle(); }, 2000, "the APB manager to drain"); }
 
 // queued so that its apply clock is the given one; the manager is idle by then or the test fails
@@ -53,7 +43,7 @@ std::shared_ptr<ApbOp> place(Env &env, uint64_t clock, bool write, uint16_t addr
   env.check(env.apb_idle() && env.cycle() + 2 <= clock,
             format("no room for an access to %04x with apply clock %llu", addr, ull(clock)));
   while (env.cycle() + 2 < clock) env.tick();
-  return queue(env, write, addr, data, strb);
+  return env.apb_queue(write, addr, data, strb);
 }
 
 void check_placed(Env &env, const std::shared_ptr<ApbOp> &op, uint64_t clock) {
@@ -70,12 +60,6 @@ struct Stream {
   double freq = 0.0;
   uint16_t gain = 0x4000;
 };
-
-bool status_bits(Env &env, int c, uint32_t bits) {
-  uint32_t status = 0;
-  env.model().regs().peek(chain_addr(c, CRB_CH_STATUS), &status);
-  return (status & bits) != 0;
-}
 
 void start_chains(Env &env, const std::vector<Stream> &streams) {
   env.reset();
@@ -99,7 +83,7 @@ void start_chains(Env &env, const std::vector<Stream> &streams) {
     env.apb_write_ok(chain_addr(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
   }
   for (int c = 0; c < CHAINS; c++)
-    env.wait_until([&] { return !status_bits(env, c, CRB_CH_STATUS_PLAN_LOCK); }, 4 * SYMBOL,
+    env.wait_until([&] { return !chain_status_has(env, c, CRB_CH_STATUS_PLAN_LOCK); }, 4 * SYMBOL,
                    format("plan of chain %d", c));
   env.run(1500);
 }
@@ -270,17 +254,31 @@ bool ratio_trips(const Check &w, uint32_t p_in, uint32_t p_out) {
   return (w.enables & pr::CTRL_RATIO_EN) && s_in > (wide(w.floor) << w.log2) && 4096 * s_out > s_in * w.ratio;
 }
 
-// one window from a restart on streams of constant power; each alarm must rise at t_e + 6 or
-// t_e + 10 exactly when the chapter's inequality holds. Returns whether any alarm rose.
-bool decide(Env &env, int c, const Check &w, uint32_t p_in, uint32_t p_out, const char *what) {
+struct WindowStart {
+  std::shared_ptr<Rises> rises;
+  std::shared_ptr<ApbOp> ctrl;
+  uint64_t a;    // apply clock of CTRL
+  uint64_t t_e;  // end of the first window
+};
+
+// the limits of w written with the checks off, then CTRL placed in the first clock the port allows
+WindowStart restart_window(Env &env, int c, const Check &w) {
   prot_off(env, c);
   prot_limits(env, c, w.power_limit, w.ratio, w.floor);
   settle(env);
+  WindowStart r;
+  r.rises = watch_alarms(env, c);
+  r.a = env.cycle() + 2;
+  r.ctrl = place(env, r.a, true, prot_addr(pr::ch_ctrl(c)), w.enables | uint32_t(w.log2) << pr::CTRL_WINDOW_SHIFT);
+  r.t_e = r.a + (uint64_t(1) << (w.log2 - 1));
+  return r;
+}
+
+// one window from a restart on streams of constant power; each alarm must rise at t_e + 6 or
+// t_e + 10 exactly when the chapter's inequality holds. Returns whether any alarm rose.
+bool decide(Env &env, int c, const Check &w, uint32_t p_in, uint32_t p_out, const char *what) {
+  const auto [rises, ctrl, a, t_e] = restart_window(env, c, w);
   const bool power = power_trips(w, p_out), ratio = ratio_trips(w, p_in, p_out);
-  auto rises = watch_alarms(env, c);
-  const uint64_t a = env.cycle() + 2;
-  auto ctrl = place(env, a, true, prot_addr(pr::ch_ctrl(c)), w.enables | uint32_t(w.log2) << pr::CTRL_WINDOW_SHIFT);
-  const uint64_t t_e = a + (uint64_t(1) << (w.log2 - 1));
   env.run(t_e + 12 - env.cycle());
   env.monitors.clear();
   check_placed(env, ctrl, a);
@@ -307,17 +305,6 @@ bool decide(Env &env, int c, const Check &w, uint32_t p_in, uint32_t p_out, cons
 
 uint32_t freq_word(double mhz) { return uint32_t(int64_t(std::llround(mhz / 737.28 * 4294967296.0))); }
 
-std::vector<uint32_t> pulse_taps(double scale) {
-  std::vector<uint32_t> taps(128);
-  for (int k = 0; k < 128; k++) {
-    const double x = (k - 64) / 6.0;
-    const double sinc = x == 0.0 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
-    const double window = 0.5 - 0.5 * std::cos(2.0 * M_PI * k / 128.0);
-    taps[size_t(k)] = uint32_t(uint16_t(int(std::lround(32767.0 * scale * sinc * window))));
-  }
-  return taps;
-}
-
 void two_tones(Env &env, double amplitude, uint16_t threshold) {
   env.reset();
   env.timing.strobe_on = true;
@@ -333,11 +320,11 @@ void two_tones(Env &env, double amplitude, uint16_t threshold) {
     }
   for (int round = 0; round < 3; round++) {
     for (int c = 0; c < CHAINS; c++) {
-      env.wait_until([&] { return !status_bits(env, c, CRB_CH_STATUS_PLAN_LOCK | CRB_CH_STATUS_PULSE_DRAIN); },
+      env.wait_until([&] { return !chain_status_has(env, c, CRB_CH_STATUS_PLAN_LOCK | CRB_CH_STATUS_PULSE_DRAIN); },
                      4 * SYMBOL, format("pulse banks of chain %d", c));
       for (int s = 0; s < STAGES; s++) {
         if (round < 2) {
-          auto burst = env.axi_write(CRB_MEM_PULSE_STAGE(c, s), pulse_taps(0.5));
+          auto burst = env.axi_write(CRB_MEM_PULSE_STAGE(c, s), sinc_pulse_taps(0.5));
           env.check(burst->bresp == crb::AXI_OKAY, format("pulse write of chain %d stage %d refused", c, s));
         } else {
           env.apb_write_ok(chain_addr(c, CRB_CH_CFR_CTRL(s)), uint32_t(4 + 4 * s));
@@ -353,7 +340,7 @@ void two_tones(Env &env, double amplitude, uint16_t threshold) {
       env.apb_write_ok(chain_addr(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
     }
     for (int c = 0; c < CHAINS; c++)
-      env.wait_until([&] { return !status_bits(env, c, CRB_CH_STATUS_PLAN_LOCK); }, 4 * SYMBOL,
+      env.wait_until([&] { return !chain_status_has(env, c, CRB_CH_STATUS_PLAN_LOCK); }, 4 * SYMBOL,
                      format("plan of chain %d", c));
   }
   env.run(1500);
@@ -430,18 +417,6 @@ void clear_race(Env &env, const std::vector<EventCounter> &counters, int rounds)
 std::vector<uint32_t> flat_table(double gain) {
   const long g = std::lround(gain * 16384.0);
   return std::vector<uint32_t>(256, pack(int(std::min(32767L, g)), 0));
-}
-
-void swap_luts(Env &env, int c) {
-  env.apb_write_ok(chain_addr(c, CRB_CH_IRQ_STATUS), CRB_CH_IRQ_SWAP_DONE);
-  env.apb_write_ok(chain_addr(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
-  env.wait_until(
-      [&] {
-        uint32_t flags = 0;
-        env.model().regs().peek(chain_addr(c, CRB_CH_IRQ_STATUS), &flags);
-        return (flags & CRB_CH_IRQ_SWAP_DONE) != 0;
-      },
-      4 * SYMBOL, format("LUT swap of chain %d", c));
 }
 
 // the same table on every branch at data delay 0 and lag 0, in both banks
@@ -531,7 +506,7 @@ TestRegistrar stats_ccdf_thresholds("stats_ccdf_thresholds", 200000, [](Env &env
     write_thresholds(env, thresh);
     env.apb_write_ok(stats_addr(sr::CTRL), ctrl_word(c, tap, false));
     env.apb_write_ok(stats_addr(sr::LENGTH), length);
-    auto start = queue(env, true, stats_addr(sr::CMD), sr::CMD_START);
+    auto start = env.apb_queue(true, stats_addr(sr::CMD), sr::CMD_START);
     auto ref = follow(env, c, tap, false, length, thresh, start);
     settle(env);
     wait_window(env, 4000);
@@ -626,7 +601,7 @@ TestRegistrar stats_settings_midwindow("stats_settings_midwindow", 300000, [](En
   write_thresholds(env, first);
   env.apb_write_ok(stats_addr(sr::CTRL), ctrl_word(0, sr::TAP_DPD_OUT, false));
   env.apb_write_ok(stats_addr(sr::LENGTH), 600);
-  auto start = queue(env, true, stats_addr(sr::CMD), sr::CMD_START);
+  auto start = env.apb_queue(true, stats_addr(sr::CMD), sr::CMD_START);
   auto ref = follow(env, 0, sr::TAP_DPD_OUT, false, 600, first, start);
   settle(env);
   env.run(100);
@@ -652,7 +627,7 @@ TestRegistrar stats_settings_midwindow("stats_settings_midwindow", 300000, [](En
   clear_done(env);
 
   // the next START takes them: DL_ONLY waits while the downlink is off
-  start = queue(env, true, stats_addr(sr::CMD), sr::CMD_START);
+  start = env.apb_queue(true, stats_addr(sr::CMD), sr::CMD_START);
   ref = follow(env, other, sr::TAP_CFR_IN, true, 50, second, start);
   settle(env);
   env.run(3000);
@@ -672,7 +647,7 @@ TestRegistrar stats_settings_midwindow("stats_settings_midwindow", 300000, [](En
   for (int round = 0; round < 2; round++) {
     env.apb_write_ok(stats_addr(sr::CTRL), ctrl_word(other, sr::TAP_CFR_IN, false));
     env.apb_write_ok(stats_addr(sr::LENGTH), 400);
-    start = queue(env, true, stats_addr(sr::CMD), sr::CMD_START);
+    start = env.apb_queue(true, stats_addr(sr::CMD), sr::CMD_START);
     ref = follow(env, other, sr::TAP_CFR_IN, false, 400, second, start);
     auto alternative = round == 0 ? follow(env, other, sr::TAP_DPD_OUT, false, 400, second, start)
                                   : follow(env, 0, sr::TAP_CFR_IN, false, 400, second, start);
@@ -710,12 +685,12 @@ TestRegistrar stats_tap_switch("stats_tap_switch", 300000, [](Env &env) {
       const uint32_t length = uint32_t(env.rng().range(150, 400));
       env.apb_write_ok(stats_addr(sr::CTRL), ctrl_word(from.first, from.second, false));
       env.apb_write_ok(stats_addr(sr::LENGTH), length);
-      auto start = queue(env, true, stats_addr(sr::CMD), sr::CMD_START);
+      auto start = env.apb_queue(true, stats_addr(sr::CMD), sr::CMD_START);
       auto ref = follow(env, from.first, from.second, false, length, thresh, start);
       auto alternative = follow(env, to.first, to.second, false, length, thresh, start);
       settle(env);
       env.run(uint64_t(env.rng().range(0, 100)));
-      auto write = queue(env, true, stats_addr(sr::CTRL), ctrl_word(to.first, to.second, false));
+      auto write = env.apb_queue(true, stats_addr(sr::CTRL), ctrl_word(to.first, to.second, false));
       settle(env);
       wait_window(env, 2000);
       env.monitors.clear();
@@ -782,7 +757,7 @@ TestRegistrar stats_short_restart("stats_short_restart", 300000, [](Env &env) {
 
         hold();
         env.apb_write_ok(stats_addr(sr::LENGTH), length);
-        auto start = queue(env, true, stats_addr(sr::CMD), sr::CMD_START);
+        auto start = env.apb_queue(true, stats_addr(sr::CMD), sr::CMD_START);
         auto ref = follow(env, 0, sr::TAP_CFR_IN, false, length, Thresholds{}, start);
         settle(env);
         env.apb_write_ok(stats_addr(sr::LENGTH), 3);
@@ -988,13 +963,7 @@ TestRegistrar prot_write_timing("prot_write_timing", 400000, [](Env &env) {
       const bool trips_first = power ? power_trips(first, p) : ratio_trips(first, p, p);
       const bool trips_later = power ? power_trips(later, p) : ratio_trips(later, p, p);
 
-      prot_off(env, c);
-      prot_limits(env, c, w.power_limit, w.ratio, w.floor);
-      settle(env);
-      auto rises = watch_alarms(env, c);
-      const uint64_t a = env.cycle() + 2;
-      auto ctrl = place(env, a, true, prot_addr(pr::ch_ctrl(c)), change.enables | 6u << pr::CTRL_WINDOW_SHIFT);
-      const uint64_t t_e = a + WINDOW_CLOCKS;
+      const auto [rises, ctrl, a, t_e] = restart_window(env, c, w);
       auto write = place(env, t_e + k, true, prot_addr(change.reg), change.after);
       env.run(t_e + WINDOW_CLOCKS + 12 - env.cycle());
       env.monitors.clear();
@@ -1020,6 +989,7 @@ TestRegistrar prot_write_timing("prot_write_timing", 400000, [](Env &env) {
     bool restarts;
   };
   const uint32_t both = pr::CTRL_POWER_EN | pr::CTRL_RATIO_EN | 6u << pr::CTRL_WINDOW_SHIFT;
+  const Check tripping{pr::CTRL_POWER_EN | pr::CTRL_RATIO_EN, 6, p - 1, pr::RATIO_UNITY - 1, p - 1};
   const Restart restarts[] = {
       {"refused WINDOW_LOG2 13", pr::ch_ctrl(c), pr::CTRL_POWER_EN | pr::CTRL_RATIO_EN | 13u << pr::CTRL_WINDOW_SHIFT,
        0xf, true, false},
@@ -1030,13 +1000,7 @@ TestRegistrar prot_write_timing("prot_write_timing", 400000, [](Env &env) {
       {"same value", pr::ch_ctrl(c), both, 0xf, false, true},
   };
   for (const Restart &write_case : restarts) {
-    prot_off(env, c);
-    prot_limits(env, c, p - 1, pr::RATIO_UNITY - 1, p - 1);
-    settle(env);
-    auto rises = watch_alarms(env, c);
-    const uint64_t a = env.cycle() + 2;
-    auto ctrl = place(env, a, true, prot_addr(pr::ch_ctrl(c)), both);
-    const uint64_t t_e = a + WINDOW_CLOCKS;
+    const auto [rises, ctrl, a, t_e] = restart_window(env, c, tripping);
     auto write = place(env, t_e + 3, true, prot_addr(write_case.reg), write_case.data, write_case.strb);
     env.run(t_e + WINDOW_CLOCKS + 16 - env.cycle());
     env.monitors.clear();
@@ -1066,7 +1030,7 @@ TestRegistrar prot_alarm_races("prot_alarm_races", 300000, [](Env &env) {
 
   // both checks trip in every 64-sample window
   prot_limits(env, c, p - 1, pr::RATIO_UNITY - 1, p - 1);
-  auto ctrl = queue(env, true, prot_addr(pr::ch_ctrl(c)), pr::CTRL_POWER_EN | pr::CTRL_RATIO_EN | 6u << pr::CTRL_WINDOW_SHIFT);
+  auto ctrl = env.apb_queue(true, prot_addr(pr::ch_ctrl(c)), pr::CTRL_POWER_EN | pr::CTRL_RATIO_EN | 6u << pr::CTRL_WINDOW_SHIFT);
   settle(env);
   const uint64_t restart = ctrl->apply_clock;
   env.wait_until([&] { return env.model().protect().trip(c) && env.model().protect().bypass(c); }, 200,
@@ -1174,16 +1138,10 @@ TestRegistrar prot_flush_dl("prot_flush_dl", 400000, [](Env &env) {
   env.run(1500);
 
   // first flush clock at t_e + k
-  const uint32_t both = pr::CTRL_POWER_EN | pr::CTRL_RATIO_EN | 6u << pr::CTRL_WINDOW_SHIFT;
+  const Check tripping{pr::CTRL_POWER_EN | pr::CTRL_RATIO_EN, 6, p - 1, pr::RATIO_UNITY - 1, p - 1};
   std::set<uint64_t> reached;
   for (uint64_t k = 3; k <= 12; k++) {
-    prot_off(env, c);
-    prot_limits(env, c, p - 1, pr::RATIO_UNITY - 1, p - 1);
-    settle(env);
-    auto rises = watch_alarms(env, c);
-    const uint64_t a = env.cycle() + 2;
-    auto ctrl = place(env, a, true, prot_addr(pr::ch_ctrl(c)), both);
-    const uint64_t t_e = a + WINDOW_CLOCKS;
+    const auto [rises, ctrl, a, t_e] = restart_window(env, c, tripping);
     flush_first = 0;
     auto hold = place(env, t_e + k - flush_delay, true, CRB_CTRL, CRB_CTRL_CHAIN_RESET(c));
     auto release = place(env, t_e + k - flush_delay + 5, true, CRB_CTRL, 0);

@@ -65,12 +65,6 @@ void wait_plan_idle(Env &env, int c, uint64_t timeout) {
       timeout, format("plan of chain %d to complete", c));
 }
 
-void require_signal(Env &env, uint64_t minimum) {
-  env.check(env.compared_nonzero >= minimum,
-            format("only %llu non-zero DAC beats compared, expected at least %llu",
-                   (unsigned long long)env.compared_nonzero, (unsigned long long)minimum));
-}
-
 std::vector<uint32_t> random_words(Env &env, int count) {
   std::vector<uint32_t> words(static_cast<size_t>(count));
   for (auto &w : words) w = uint32_t(env.rng().next());
@@ -318,11 +312,6 @@ TestRegistrar clear_race("clear_race", 600000, [](Env &env) {
 
 uint32_t lut_addr(int c, int b, int entry) { return CRB_MEM_LUT_BRANCH(c, b) + 4u * uint32_t(entry); }
 uint32_t pulse_addr(int c, int s, int tap) { return CRB_MEM_PULSE_STAGE(c, s) + 4u * uint32_t(tap); }
-
-void axi_write_ok(Env &env, uint32_t addr, const std::vector<uint32_t> &data, uint8_t id = 0) {
-  auto b = env.axi_write(addr, data, 1, id);
-  env.check(b->bresp == crb::AXI_OKAY, format("AXI write %05x answered %d", addr, b->bresp));
-}
 
 // the memories start random in the RTL and zero in the model, so every shadow word is written first
 void fill_shadow(Env &env) {
@@ -762,18 +751,6 @@ TestRegistrar dac_backpressure("dac_backpressure", 300000, [](Env &env) {
 
 // CFR, DPD and the TDD gate
 
-std::vector<uint32_t> pulse_shape(double scale) {
-  std::vector<uint32_t> taps(128);
-  for (int k = 0; k < 128; k++) {
-    const double x = (k - 64) / 6.0;
-    const double sinc = x == 0.0 ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
-    const double window = 0.5 - 0.5 * std::cos(2.0 * M_PI * k / 128.0);
-    const int i = int(std::lround(std::min(32767.0, 32767.0 * scale * sinc * window)));
-    taps[size_t(k)] = uint32_t(uint16_t(i));
-  }
-  return taps;
-}
-
 // a table with a small compression and phase turn on branch 0 and light terms elsewhere
 std::vector<uint32_t> lut_table(Env &env, int branch, double strength) {
   std::vector<uint32_t> words(256);
@@ -799,28 +776,8 @@ void write_tables(Env &env, int c, double strength) {
   for (int b = 0; b < BRANCHES; b++) axi_write_ok(env, lut_addr(c, b, 0), lut_table(env, b, strength), uint8_t(b));
 }
 
-// the shadow bank takes writes once the plan lock and the drain are over
-void write_pulses(Env &env, int c, double scale) {
-  env.wait_until(
-      [&] {
-        uint32_t status = 0;
-        env.model().regs().peek(chain_reg(c, CRB_CH_STATUS), &status);
-        return (status & (CRB_CH_STATUS_PLAN_LOCK | CRB_CH_STATUS_PULSE_DRAIN)) == 0;
-      },
-      4 * SYMBOL_CLOCKS, format("the pulse banks of chain %d to be free", c));
-  for (int s = 0; s < STAGES; s++) axi_write_ok(env, pulse_addr(c, s, 0), pulse_shape(scale), uint8_t(s));
-}
-
 void swap_tables(Env &env, int c) {
-  env.apb_write_ok(chain_reg(c, CRB_CH_IRQ_STATUS), CRB_CH_IRQ_SWAP_DONE);
-  env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
-  env.wait_until(
-      [&] {
-        uint32_t flags = 0;
-        env.model().regs().peek(chain_reg(c, CRB_CH_IRQ_STATUS), &flags);
-        return (flags & CRB_CH_IRQ_SWAP_DONE) != 0;
-      },
-      4 * SYMBOL_CLOCKS, format("LUT swap of chain %d", c));
+  swap_luts(env, c);
   env.apb_read(chain_reg(c, CRB_CH_STATUS));
   env.apb_read(chain_reg(c, CRB_CH_IRQ_STATUS));
 }
@@ -1070,7 +1027,7 @@ void mixed_changes(Env &env, uint64_t target) {
             },
             SYMBOL_CLOCKS, "the pulse drain");
         const int stage = round / 2 % STAGES;
-        axi_write_ok(env, pulse_addr(c, stage, 0), pulse_shape(0.3 + 0.05 * (round % 7)), uint8_t(stage));
+        axi_write_ok(env, pulse_addr(c, stage, 0), sinc_pulse_taps(0.3 + 0.05 * (round % 7)), uint8_t(stage));
         arm_plan(env, c, {{mhz + 3.0 * c, uint16_t(0x2800 + 0x100 * (round % 8))}, {mhz + 70.0, 0x2000}});
       }
     }

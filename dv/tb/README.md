@@ -9,7 +9,7 @@ The testbench is a Verilator C++ harness around `crb_dfe_top`. It drives the RTL
 | carrier source | one per carrier port: tone, random, ramp or zero samples; `tvalid` offered with a set probability and paused for a set number of clocks at a set interval, always held until accepted; `tdata` is random while `tvalid` is low |
 | DAC sink | `tready` always high, low in single random clocks, or low for a set stretch at a set interval |
 | timing generator | `i_symbol_strobe` on a period from a first clock (a period that is a multiple of 3 stays on the slot grid) plus single strobes on or off the grid; `i_tdd_dl_en` high or with a period and duty |
-| APB manager | setup and access phases with the three wait states of the register port, random `i_pprot`, random idle clocks; the access goes to the model in its apply clock and the response is compared in the ready clock |
+| APB manager | setup and access phases with the three wait states of the register port, random `i_pprot`, random idle clocks; the access goes to the model in its apply clock and the response is compared in the ready clock. A transfer is dropped in full reset, unless `apb_hold_in_reset` is set, in which case `psel` and `penable` stay high through the reset and the four access clocks are counted again from the first clock after it |
 | AXI manager | INCR, WRAP and FIXED bursts of 1 to 256 beats with any ID, queued back to back; W beats may lead AW; `valid` and `ready` throttled with set probabilities; one answer per beat from the model, the write response taken as the worst over the beats |
 | PA | one memory polynomial per chain (`PaModel`, dv/model/crb_model_rf.h) on the DAC samples, three taps and powers 0 to 4, tuned to about 33 dBc ACLR on the two-carrier stimulus after CFR; `adapt_target` with `+pa=wiener` and `align_frac_sweep_wiener` use the Wiener-Hammerstein model (`WienerPaModel`) instead |
 | observation loop | complex gain and a delay of integer and fractional samples (32-tap Kaiser-windowed sinc) from each PA output toward the observation port, different for every chain |
@@ -22,8 +22,8 @@ A write beat is given to the model in the clock after its W handshake, and read 
 ## Checks in every clock
 
 * The model comparison above, with random initial state (`--x-initial unique`, `+verilator+rand+reset+2`) and assertions on. An RTL assertion fails the test.
-* In every full reset clock after the first: no carrier `tready`, no AXI `ready`, no `o_pready`, no DAC `tvalid` and no `o_obs_tready`. The first reset clock is exempt, because these outputs are registers and the reset is synchronous.
-* `o_dac_tvalid` is high in every clock outside the full reset except the first clock after it, and a DAC beat stays unchanged while `tready` is low.
+* In every full reset clock after the first: no carrier `tready`, no AXI `ready`, `bvalid` or `rvalid`, no `o_pready` or `o_pslverr`, no DAC `tvalid`, no `o_obs_tready` and no `o_irq`, with `o_prdata`, every DAC `tdata` and `o_obs_chain_sel` zero. The first reset clock is exempt, because these outputs are registers and the reset is synchronous. Only DAC `tvalid` is checked there, and it must be high when the clock before was out of reset.
+* `o_dac_tvalid` is high in every clock outside the full reset except the first clock after it, where it is low, and a DAC beat stays unchanged while `tready` is low.
 * `o_pready` is high only in the fourth access clock, and `o_prdata` is zero outside the ready clock of a read without error.
 * Bursts are accepted in the order in which their `valid` rose, a write first when both rose in the same clock.
 * `rid`, `rlast`, `bid`, the order of responses, zero read data on error beats, a write response only after the last W beat, and stable B and R channels while the manager is not ready.
@@ -59,6 +59,7 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | reset_capture_ports | full reset at 14 points of a 64-beat capture read with observation beats offered: `o_irq`, `o_obs_chain_sel`, `o_pslverr`, `o_prdata`, `o_rvalid` and `o_bvalid` low in every reset clock after the first, no read beat in the three clocks after the reset, an observation beat taken in the second clock, and a capture read and a CRB_IRQ_STATUS read started in the first clock, the read taken in the second and returning the buffer as before the reset |
 | reset_engine_steps | full reset in ALIGN, ACCUM, SOLVE, SYNTH (after the synthesizer's first writes) and SWAP (engine swap pending) of single-mode iterations; a LUT read in the first clock after the reset, taken in the second, returns the shadow bank as the reset left it, STATUS is IDLE with SW_OWN set, the swap is dropped and a LUT write is accepted |
 | reset_strobe_held | `i_symbol_strobe` high in the last 1, 2, 3 and 4 clocks of a full reset starts no schedule; the first strobe after the reset starts it and sets the slot grid |
+| apb_reset_release_read, apb_reset_release_write | reads and writes of CRB_OBS_CTRL, CRB_CH_OC_GAIN (chain 0) and CRB_ADAPT_LEAD_IN_TIMEOUT held through the end of a full reset of 8 or 2 clocks, with the setup clock in the last reset clock, 2, 3, 4, 5 and 7 clocks before the end, or before the reset so that the first, second or third access clock is the first reset clock. `o_pready` must come in the fourth clock after the reset and in no clock before it, with the apply clock in the second. A read returns the reset value (0, 0x4000 and 0x00400000) after another value was written, and a write is read back |
 | plan_midsymbol | plans armed at random points of a symbol, taken at the next strobe |
 | plan_lock | plan register and pulse writes every few clocks while the plan is locked |
 | underflow, jitter_no_underflow | pauses longer than the FIFO covers, and jitter and pauses within it |
@@ -168,12 +169,16 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | engine_end_races | a clear of a rejection counter, a W1C of REJECT and a counter read with apply clocks around the END of a lead-in time-out: the clear and the W1C in END keep the new count and flag, a read in END returns the old count |
 | setting_selection_edge | continuous mode on one chain without downlink; LEAD_IN_TIMEOUT and HOLDOFF written with apply clock t0 - 1 reach the visit selected in t0, and written in t0 the next visit |
 | engine_swap_done_races | single mode with START at the strobe phase of a calibration iteration; ENABLE cleared with apply clock a four, three, two, one and zero clocks before the engine's swap done, so that the withdrawal (a + 2) comes two clocks and one clock before it or in its clock, or the abort (a + 1) or the apply clock falls in it, and RESET set with the swap done in a + 1 and in a: the swap is withdrawn when it is due in a + 4 and stands in every other case, and the iteration is counted only when the abort clock is the swap done clock or later and RESET is clear |
+| adapt_reset_swap_done_races | the same with RESET set with apply clock a four, three and two clocks before the engine's swap done, so that the withdrawal (a + 2) comes two clocks before it, in the clock before it or in its clock: the swap is withdrawn when it is due in a + 4 and stands otherwise, and no case is counted |
+| chain_reset_swap_done_races | the same with a chain reset of the adapted chain whose first flush clock f (apply clock + 2) comes one clock after the swap done, in its clock, or one, two and three clocks before it: a swap done in f - 1 or in the abort clock f completes a counted iteration, one in f + 1 (the withdrawal clock) stands and is not counted, and a swap due in f + 2 or f + 3 is not made, because the actuator decides no swap while the flush is high |
 | basis_capture_edge | single mode with CHECK_OFF, so that t2 = t1 = START apply clock + 3 + HOLDOFF: a BASIS entry written with apply clock t2 - 1 gets a coefficient in its iteration, one written in t2 only in the next; TAP(1) written in t2 - 1 is active after the swap of its iteration, TAP(2) written in t2 is not |
 | check_threshold_edge | single mode, TX_POWER_MIN raised to its top with apply clock one before the check clock after the capture (rejected for low power and counted) and in the check clock itself (accepted, ALIGN follows) |
 | strobe_err_clear_race | single strobes one clock off the slot grid; a W1C of STROBE_ERR with apply clock one before, at and one after the clock after the strobe error: only the clear that meets the error at its clearing edge keeps the bit, seen on `o_irq` two clocks after the apply clock |
 | capture_own_edge | single mode, 32-beat capture buffer reads across the end of the capture, where only the beat that reaches the capture unit in tf (busy before, owned by the engine from the check clock on) is answered, and across the first SOLVE clock, from which every beat is answered |
 | capture_setting_edge | capture-only mode with CHECK_OFF; the clip level dropped to 0 with apply clock t2 - 1 counts every observation sample of the capture that starts in t2 + 1, with apply clock t2 none |
 | rho_start_edge, solver_start_edge | single mode; RHO at 0xFFFF or CROSS_FLOOR at the largest binary32 value written with apply clock p - 2, p - 1 and p, where p is the start pulse of the alignment or the solver (the first ALIGN or SOLVE clock, after a check clock): only the write in p - 2 reaches the iteration, which ends with QUALITY_LOW and reason 7 or with NO_CROSS and reason 8, and the other iterations swap |
+| solver_damping_start_edge, solver_threshold_start_edge | the same for the other solver settings, each of which rejects the iteration with reason 8 when it is taken: LAMBDA at the largest binary32 value, whose damping product overflows (PIVOT), DAMP_FLOOR at the negative of that value (PIVOT on negative pivots), DIAG_FLOOR at the largest value (NO_SIGNAL) and EPSILON at 2 (PIVOT, since every pivot is under twice the largest damped diagonal) |
+| obs_delay_start_edge | capture-only mode with CHECK_OFF; OBS_DELAY moved from 0 to 512 with apply clock p - 2, p - 1 and p of the capture start pulse p = t2 + 1, with one observation beat missing halfway between the ends of the two observation windows: only the write in p - 2 sets GAP and makes the capture 512 clocks longer, as the two delays written ahead of START do |
 
 ## Builds and runs
 
