@@ -2117,7 +2117,7 @@ and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
      - ``oc-unit``
      - killed, 1 s
    * - M57
-     - ``crb_oc_correct.sv`` line 71
+     - ``crb_oc_correct.sv`` line 87
      - add-to-sub
      - ``oc-unit``
      - killed, 2 s
@@ -2291,12 +2291,12 @@ table. Both are in the known-issues list.
      - ``tb-test:synth_stop_convert``
      - killed, 25 s
    * - M78
-     - ``crb_stats_window.sv`` line 130
+     - ``crb_stats_window.sv`` line 131
      - false-to-true
      - ``stats-test:stats_window``
      - killed, 17 s
    * - M79
-     - ``crb_stats_window.sv`` line 211
+     - ``crb_stats_window.sv`` line 213
      - add-to-sub
      - ``stats-test:stats_power_carry``
      - killed, 18 s
@@ -2316,7 +2316,7 @@ table. Both are in the known-issues list.
      - ``tb-test:capture_checks``
      - killed, 25 s
    * - M83
-     - ``crb_stats_window.sv`` line 174
+     - ``crb_stats_window.sv`` line 175
      - ge-to-gt
      - ``stats-test:stats_resets``
      - killed, 18 s

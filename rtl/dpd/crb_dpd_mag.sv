@@ -23,10 +23,12 @@ module crb_dpd_mag
   function automatic crb_root_t root_step(crb_root_t state, logic [DIGIT_W-1:0] bits);
     logic [ROOT_REM_W+1:0] remainder;
     logic [ROOT_REM_W+1:0] trial;
+    logic fits;
     remainder = {state.rem, bits};
     trial = {2'b00, state.root, 2'b01};
-    root_step.root = {state.root[LUT_ADDR_W-2:0], remainder >= trial};
-    if (remainder >= trial) begin
+    fits = remainder >= trial;
+    root_step.root = {state.root[LUT_ADDR_W-2:0], fits};
+    if (fits) begin
       root_step.rem = ROOT_REM_W'(remainder - trial);
     end else begin
       root_step.rem = ROOT_REM_W'(remainder);

@@ -23,14 +23,20 @@ module crb_oc_correct
 
   product_t gain_i_r;
   product_t gain_q_r;
+  crb_iq_t  scaled_nxt;
+  logic     scaled_sat;
   crb_iq_t  scaled_r;
   product_t ii_r;
   product_t iq_r;
   product_t qi_r;
   product_t qq_r;
+  crb_iq_t  balanced_nxt;
+  logic     balanced_sat;
   crb_iq_t  balanced_r;
+  crb_iq_t  sample_nxt;
+  logic     sample_sat;
   crb_iq_t  sample_r;
-  logic     sat_r      [CORRECT_LATENCY];
+  logic     sat_r        [CORRECT_LATENCY];
 
   // gain
   always_ff @(posedge i_clk) begin
@@ -39,12 +45,17 @@ module crb_oc_correct
     sat_r[0] <= i_sat;
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     logic sat_i;
     logic sat_q;
-    scaled_r.i <= round_saturate(WIDE_W'(gain_i_r), COEF_FRAC_W, sat_i);
-    scaled_r.q <= round_saturate(WIDE_W'(gain_q_r), COEF_FRAC_W, sat_q);
-    sat_r[1]   <= sat_r[0] || sat_i || sat_q;
+    scaled_nxt.i = round_saturate(WIDE_W'(gain_i_r), COEF_FRAC_W, sat_i);
+    scaled_nxt.q = round_saturate(WIDE_W'(gain_q_r), COEF_FRAC_W, sat_q);
+    scaled_sat   = sat_i || sat_q;
+  end
+
+  always_ff @(posedge i_clk) begin
+    scaled_r <= scaled_nxt;
+    sat_r[1] <= sat_r[0] || scaled_sat;
   end
 
   // iq imbalance matrix
@@ -56,21 +67,31 @@ module crb_oc_correct
     sat_r[2] <= sat_r[1];
   end
 
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     logic sat_i;
     logic sat_q;
-    balanced_r.i <= round_saturate(WIDE_W'(ii_r) + WIDE_W'(iq_r), COEF_FRAC_W, sat_i);
-    balanced_r.q <= round_saturate(WIDE_W'(qi_r) + WIDE_W'(qq_r), COEF_FRAC_W, sat_q);
-    sat_r[3] <= sat_r[2] || sat_i || sat_q;
+    balanced_nxt.i = round_saturate(WIDE_W'(ii_r) + WIDE_W'(iq_r), COEF_FRAC_W, sat_i);
+    balanced_nxt.q = round_saturate(WIDE_W'(qi_r) + WIDE_W'(qq_r), COEF_FRAC_W, sat_q);
+    balanced_sat   = sat_i || sat_q;
+  end
+
+  always_ff @(posedge i_clk) begin
+    balanced_r <= balanced_nxt;
+    sat_r[3]   <= sat_r[2] || balanced_sat;
   end
 
   // dc offset
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     logic sat_i;
     logic sat_q;
-    sample_r.i <= saturate(WIDE_W'(balanced_r.i) + WIDE_W'(i_dc_i), sat_i);
-    sample_r.q <= saturate(WIDE_W'(balanced_r.q) + WIDE_W'(i_dc_q), sat_q);
-    sat_r[4]   <= sat_r[3] || sat_i || sat_q;
+    sample_nxt.i = saturate(WIDE_W'(balanced_r.i) + WIDE_W'(i_dc_i), sat_i);
+    sample_nxt.q = saturate(WIDE_W'(balanced_r.q) + WIDE_W'(i_dc_q), sat_q);
+    sample_sat   = sat_i || sat_q;
+  end
+
+  always_ff @(posedge i_clk) begin
+    sample_r <= sample_nxt;
+    sat_r[4] <= sat_r[3] || sample_sat;
   end
 
   assign o_sample = sample_r;

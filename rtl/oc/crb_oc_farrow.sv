@@ -15,6 +15,8 @@ module crb_oc_farrow
   product_t  product_q_r[FARROW_TAPS_USED];
   crb_wide_t pair_i_r   [               2];
   crb_wide_t pair_q_r   [               2];
+  crb_iq_t   sample_nxt;
+  logic      sat_nxt;
   crb_iq_t   sample_r;
   logic      sat_r;
 
@@ -35,12 +37,17 @@ module crb_oc_farrow
   end
 
   // total, round and saturate
-  always_ff @(posedge i_clk) begin
+  always_comb begin
     logic sat_i;
     logic sat_q;
-    sample_r.i <= round_saturate(pair_i_r[0] + pair_i_r[1], COEF_FRAC_W, sat_i);
-    sample_r.q <= round_saturate(pair_q_r[0] + pair_q_r[1], COEF_FRAC_W, sat_q);
-    sat_r <= sat_i || sat_q;
+    sample_nxt.i = round_saturate(pair_i_r[0] + pair_i_r[1], COEF_FRAC_W, sat_i);
+    sample_nxt.q = round_saturate(pair_q_r[0] + pair_q_r[1], COEF_FRAC_W, sat_q);
+    sat_nxt = sat_i || sat_q;
+  end
+
+  always_ff @(posedge i_clk) begin
+    sample_r <= sample_nxt;
+    sat_r <= sat_nxt;
   end
 
   assign o_sample = sample_r;

@@ -45,11 +45,15 @@ package crb_oc_pkg;
 
   // saturate a wide value to one sample part
   function automatic crb_real_t saturate(crb_wide_t value, output logic sat);
-    sat = (value > WIDE_MAX) || (value < WIDE_MIN);
-    if (value > WIDE_MAX) begin
+    logic above;
+    logic below;
+    above = value > WIDE_MAX;
+    below = value < WIDE_MIN;
+    sat   = above || below;
+    if (above) begin
       return crb_real_t'(WIDE_MAX);
     end
-    if (value < WIDE_MIN) begin
+    if (below) begin
       return crb_real_t'(WIDE_MIN);
     end
     return crb_real_t'(value);

@@ -64,6 +64,7 @@ module crb_stats_window
   logic            [    HALF_SUM_W-1:0] power_hi_r;
   logic                                 carry_r;
   logic            [      HALF_SUM_W:0] lo_sum;
+  logic            [    HALF_SUM_W-1:0] hi_sum;
   logic            [SAMPLE_POWER_W-1:0] peak_r;
   logic            [       COUNT_W-1:0] ccdf_r         [NUM_THRESH];
   logic                                 load;
@@ -180,6 +181,7 @@ module crb_stats_window
 
   // accumulate, restarting at the first beat of a window
   assign lo_sum = (flags_r[ACC_STAGE].first ? '0 : {1'b0, power_lo_r}) + pair_sum_r;
+  assign hi_sum = power_hi_r + HALF_SUM_W'(carry_r);
 
   always_ff @(posedge i_clk) begin
     if (flags_r[ACC_STAGE].first) begin
@@ -189,7 +191,7 @@ module crb_stats_window
       for (int j = 0; j < NUM_THRESH; j++) ccdf_r[j] <= COUNT_W'(hits_r[j]);
     end else begin
       if (flags_r[ACC_STAGE].counted) samples_r <= samples_r + LANES;
-      power_hi_r <= power_hi_r + HALF_SUM_W'(carry_r);
+      power_hi_r <= hi_sum;
       if (pair_max_r > peak_r) peak_r <= pair_max_r;
       for (int j = 0; j < NUM_THRESH; j++) ccdf_r[j] <= ccdf_r[j] + COUNT_W'(hits_r[j]);
     end
@@ -208,7 +210,7 @@ module crb_stats_window
       for (int j = 0; j < NUM_THRESH; j++) ccdf_out_r[j] <= '0;
     end else if (load) begin
       samples_out_r <= samples_r;
-      power_out_r   <= {power_hi_r + HALF_SUM_W'(carry_r), power_lo_r};
+      power_out_r   <= {hi_sum, power_lo_r};
       peak_out_r    <= peak_r;
       ccdf_out_r    <= ccdf_r;
     end
