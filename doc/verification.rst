@@ -2087,7 +2087,7 @@ and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
      - Test
      - Result
    * - M51
-     - ``crb_lut_synth.sv`` line 158
+     - ``crb_lut_synth.sv`` line 159
      - and-to-or
      - ``tb-test:synth_stop_convert``
      - killed, 34 s
@@ -2112,7 +2112,7 @@ and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
      - ``dpd-unit``
      - killed, 4 s
    * - M56
-     - ``crb_oc_gate.sv`` line 38
+     - ``crb_oc_gate.sv`` line 39
      - invert-if
      - ``oc-unit``
      - killed, 1 s
@@ -2132,7 +2132,7 @@ and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
      - ``stats-test:prot_power``
      - killed, 34 s
    * - M60
-     - ``crb_align_refine.sv`` line 171
+     - ``crb_align_refine.sv`` line 173
      - true-to-false
      - ``tb-test:align_gains``
      - killed, 26 s
@@ -2157,12 +2157,12 @@ and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
      - ``stats-test:prot_ratio``
      - killed, 28 s
    * - M65
-     - ``crb_regs_adapt.sv`` line 251
+     - ``crb_regs_adapt.sv`` line 249
      - and-to-or
      - ``tb-test:reg_access``
      - killed, 21 s
    * - M66
-     - ``crb_regs_adapt.sv`` line 238
+     - ``crb_regs_adapt.sv`` line 236
      - false-to-true
      - ``tb-test:reg_access``
      - killed, 65 s
@@ -2236,12 +2236,12 @@ table. Both are in the known-issues list.
      - Test
      - Result
    * - M67
-     - ``crb_capture.sv`` line 213
+     - ``crb_capture.sv`` line 214
      - true-to-false
      - ``tb-test:capture_checks``
      - killed, 25 s
    * - M68
-     - ``crb_capture.sv`` line 241
+     - ``crb_capture.sv`` line 242
      - drop-not
      - ``tb-test:capture_readback``
      - killed, 20 s
@@ -2251,7 +2251,7 @@ table. Both are in the known-issues list.
      - ``tb-test:capture_figures``
      - killed, 21 s
    * - M70
-     - ``crb_align.sv`` line 271
+     - ``crb_align.sv`` line 273
      - add-to-sub
      - ``tb-test:align_gains``
      - killed, 21 s
@@ -2261,7 +2261,7 @@ table. Both are in the known-issues list.
      - ``tb-test:capture_checks``
      - killed, 23 s
    * - M72
-     - ``crb_align_fine.sv`` line 162
+     - ``crb_align_fine.sv`` line 163
      - sub-to-add
      - ``tb-test:align_frac_sweep``
      - killed, 19 s
@@ -2281,12 +2281,12 @@ table. Both are in the known-issues list.
      - ``tb-test:axi_bursts``
      - killed, 18 s
    * - M76
-     - ``crb_lut_synth.sv`` line 318
+     - ``crb_lut_synth.sv`` line 319
      - eq-to-ne
      - ``tb-test:synth_stop_convert``
      - killed, 25 s
    * - M77
-     - ``crb_lut_synth.sv`` line 339
+     - ``crb_lut_synth.sv`` line 340
      - eq-to-ne
      - ``tb-test:synth_stop_convert``
      - killed, 25 s
@@ -2301,7 +2301,7 @@ table. Both are in the known-issues list.
      - ``stats-test:stats_power_carry``
      - killed, 18 s
    * - M80
-     - ``crb_stats.sv`` line 167
+     - ``crb_stats.sv`` line 168
      - ge-to-gt
      - ``stats-test:stats_regs``
      - killed, 17 s

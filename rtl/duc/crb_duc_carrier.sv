@@ -72,13 +72,17 @@ module crb_duc_carrier
                                                     output logic sat);
     logic signed [GAIN_PRODUCT_W-1:0] rounded;
     logic signed [GAIN_ROUNDED_W-1:0] shifted;
+    logic above;
+    logic below;
     rounded = value + GAIN_HALF;
     shifted = GAIN_ROUNDED_W'(rounded >>> GAIN_FRAC_W);
-    sat = (shifted > SAMPLE_MAX) || (shifted < SAMPLE_MIN);
-    if (shifted > SAMPLE_MAX) begin
+    above = shifted > SAMPLE_MAX;
+    below = shifted < SAMPLE_MIN;
+    sat = above || below;
+    if (above) begin
       return crb_real_t'(SAMPLE_MAX);
     end
-    if (shifted < SAMPLE_MIN) begin
+    if (below) begin
       return crb_real_t'(SAMPLE_MIN);
     end
     return crb_real_t'(shifted);

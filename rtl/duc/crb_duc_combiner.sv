@@ -30,13 +30,17 @@ module crb_duc_combiner
                                                     output logic sat);
     logic signed [COMB_W-1:0] rounded;
     logic signed [ROUNDED_W-1:0] shifted;
+    logic above;
+    logic below;
     rounded = value + ROUND_HALF;
     shifted = ROUNDED_W'(rounded >>> ROUND_SHIFT);
-    sat = (shifted > SAMPLE_MAX) || (shifted < SAMPLE_MIN);
-    if (shifted > SAMPLE_MAX) begin
+    above = shifted > SAMPLE_MAX;
+    below = shifted < SAMPLE_MIN;
+    sat = above || below;
+    if (above) begin
       return crb_real_t'(SAMPLE_MAX);
     end
-    if (shifted < SAMPLE_MIN) begin
+    if (below) begin
       return crb_real_t'(SAMPLE_MIN);
     end
     return crb_real_t'(shifted);

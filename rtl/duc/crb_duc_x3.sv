@@ -41,12 +41,16 @@ module crb_duc_x3
   // the rounding constant is already in the last adder level
   function automatic crb_real_t x3_saturate(logic signed [X3_SUM_W-1:0] rounded, output logic sat);
     logic signed [ROUNDED_W-1:0] shifted;
+    logic above;
+    logic below;
     shifted = ROUNDED_W'(rounded >>> ROUND_SHIFT);
-    sat = (shifted > SAMPLE_MAX) || (shifted < SAMPLE_MIN);
-    if (shifted > SAMPLE_MAX) begin
+    above = shifted > SAMPLE_MAX;
+    below = shifted < SAMPLE_MIN;
+    sat = above || below;
+    if (above) begin
       return crb_real_t'(SAMPLE_MAX);
     end
-    if (shifted < SAMPLE_MIN) begin
+    if (below) begin
       return crb_real_t'(SAMPLE_MIN);
     end
     return crb_real_t'(shifted);
