@@ -29,7 +29,7 @@ export CCACHE_NOHASHDIR := 1
 export CCACHE_SLOPPINESS := pch_defines,time_macros
 endif
 
-.PHONY: all lint lint-verilator lint-slang elab test tables-check formal mutants synth pnr clean
+.PHONY: all lint lint-verilator lint-slang elab test tables-check formal mutants synth equiv pnr clean
 
 all: lint elab test
 
@@ -139,6 +139,10 @@ mutants:
 # unit synthesis and timing, outside CI
 synth:
 	$(MAKE) -C syn -j2 synth BUILD=$(abspath $(BUILD))/syn
+
+# the units of this tree proved equivalent to those that make synth last mapped, outside CI
+equiv:
+	$(MAKE) -C syn equiv BUILD=$(abspath $(BUILD))/syn
 
 # layout of single units, outside CI
 pnr:

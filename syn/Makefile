@@ -28,7 +28,7 @@ FLOW := $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SY
   VERILOG_FILES="$(RTL_FILES) $(SYN_DIR)/asap7_macros.sv"
 TIME := /usr/bin/time -v -o
 
-.PHONY: synth hier FORCE
+.PHONY: synth hier equiv FORCE
 synth: $(BUILD)/summary_$(TOP).txt
 	cat $<
 	! grep -q '^FAIL' $<
@@ -114,6 +114,17 @@ NETLIST_UNITS := $(foreach module,$(NETLIST_MODULES),$(filter $(module) $(module
 
 .PHONY: netlists
 netlists: $(foreach unit,$(NETLIST_UNITS),$(BUILD)/$(unit)/netlist.v $(foreach below,$(HIER_BELOW_$(unit)),$(BUILD)/$(below)/netlist.v))
+
+# the revision whose units the synthesis figures were taken on
+EQUIV_BASE ?= ea60c42
+EQUIV_DIR := $(abspath $(BUILD))/equiv
+
+equiv: $(HIER)/units.mk
+	rm -rf $(EQUIV_DIR)/tree $(EQUIV_DIR)/base && mkdir -p $(EQUIV_DIR)/tree
+	git -C $(SYN_DIR)/.. archive $(EQUIV_BASE) rtl syn | tar -x -C $(EQUIV_DIR)/tree
+	$(MAKE) --no-print-directory -C $(EQUIV_DIR)/tree/syn hier BUILD=$(EQUIV_DIR)/base > $(EQUIV_DIR)/base.log
+	python3 $(SYN_DIR)/equiv.py --old $(EQUIV_DIR)/base --new $(abspath $(BUILD)) --renames $(SYN_DIR)/equiv_renames.txt \
+	  --work $(EQUIV_DIR)/work | tee $(EQUIV_DIR)/summary.txt
 
 # layout of single units, outside CI
 include $(SYN_DIR)/pnr.mk

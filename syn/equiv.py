@@ -1,0 +1,195 @@
+#!/usr/bin/env python3
+"""Unit-by-unit equivalence of two elaborations of the design with yosys."""
+
+import argparse
+import re
+import subprocess
+import sys
+from pathlib import Path
+
+MODULE = re.compile(r'^module \\(\S+)$')
+CELL = re.compile(r'^(\s*cell )\\(\S+)( .*)$')
+UNPROVEN = re.compile(r'Unproven \$equiv \S+: \\(\S+?)_gold\b')
+
+
+def read_units(hier):
+    units = {}
+    for line in (hier / 'hier' / 'crb_dfe_top' / 'units.mk').read_text().splitlines():
+        if line.startswith('HIER_UNITS :='):
+            units = {name: hier / 'units' / f'{name}.rtlil' for name in line.split(':=')[1].split()}
+    if not units:
+        sys.exit(f'no HIER_UNITS in {hier}')
+    return units
+
+
+def unit_cells(path, units):
+    """Child units by instance, in the unit's own module or in a submodule that the unit absorbed."""
+    cells = {}
+    module = None
+    for line in path.read_text().splitlines():
+        found = MODULE.match(line)
+        if found:
+            module = found.group(1).split('__')[0]
+            continue
+        found = CELL.match(line)
+        if found and found.group(2) in units:
+            cells[f'{module}/{found.group(3).split()[0]}'] = found.group(2)
+    return cells
+
+
+def pair_units(old_units, new_units, top):
+    pairs = {}
+    todo = [(top, top)]
+    while todo:
+        old, new = todo.pop()
+        if new in pairs:
+            if pairs[new] != old:
+                sys.exit(f'{new} pairs with both {pairs[new]} and {old}')
+            continue
+        pairs[new] = old
+        old_cells = unit_cells(old_units[old], old_units)
+        new_cells = unit_cells(new_units[new], new_units)
+        if set(old_cells) != set(new_cells):
+            sys.exit(f'{new}: child instances differ from {old}')
+        todo += [(old_cells[name], new_cells[name]) for name in new_cells]
+    return pairs
+
+
+def gate_text(path, unit, pairs):
+    """The new unit renamed gate, its own submodules suffixed, child units under their old names."""
+    lines = path.read_text().splitlines()
+    modules = [MODULE.match(line).group(1) for line in lines if MODULE.match(line)]
+    rename = {name: f'{name}_gate' for name in modules if name not in pairs}
+    rename[unit] = 'gate'
+    rename.update({name: pairs[name] for name in modules if name in pairs and name != unit})
+    out = []
+    skip = False
+    blackbox = False
+    for line in lines:
+        if line == 'attribute \\blackbox 1':
+            blackbox = True
+            continue
+        found = MODULE.match(line)
+        if found:
+            # the old file declares the same black boxes
+            skip = blackbox
+            blackbox = False
+            if not skip:
+                out.append(f'module \\{rename[found.group(1)]}')
+            continue
+        if skip:
+            skip = line != 'end'
+            continue
+        if blackbox:
+            out.append('attribute \\blackbox 1')
+            blackbox = False
+        found = CELL.match(line)
+        if found and found.group(2) in rename:
+            line = f'{found.group(1)}\\{rename[found.group(2)]}{found.group(3)}'
+        out.append(line)
+    return '\n'.join(out) + '\n'
+
+
+def prove(old_path, new_path, old, new, pairs, work, seq, renames, timeout):
+    gate = work / f'{new}.gate.rtlil'
+    log = work / f'{new}.log'
+    # unit names carry the hash of their text, so a proof of the same pair stands
+    done = work / f'{new}.{old}.proven'
+    if done.exists():
+        return True, done.read_text().strip() + ' (earlier run)', (work / f'{new}.blacklist').read_text().split()
+    gate.write_text(gate_text(new_path, new, pairs))
+    blacklist = work / f'{new}.blacklist'
+    blacklist.write_text('')
+    mapped = ''.join(f'rename {a} {b}\n' for a, b in renames.get(new.split('__')[0], []))
+    for attempt in range(2):
+        script = work / f'{new}.ys'
+        script.write_text(
+            f'read_rtlil {old_path}\n'
+            f'rename {old} gold\n'
+            f'read_rtlil {gate}\n'
+            'proc; flatten gold gate; memory; opt_clean\n'
+            + (f'cd gold\n{mapped}cd ..\n' if mapped else '') +
+            f'equiv_make -blacklist {blacklist} gold gate equiv\n'
+            'hierarchy -top equiv\n'
+            f'equiv_simple -seq {seq}\n'
+            'equiv_status\n'
+            f'equiv_induct -seq {seq}\n'
+            'equiv_status -assert\n')
+        try:
+            result = subprocess.run(['yosys', '-q', '-l', str(log), '-s', str(script)],
+                                    stdout=subprocess.DEVNULL, stderr=subprocess.STDOUT, timeout=timeout)
+        except subprocess.TimeoutExpired:
+            return False, f'time-out after {timeout} s, see {log}', []
+        text = log.read_text()
+        if result.returncode == 0 and 'Equivalence successfully proven!' in text:
+            status = [line.strip() for line in text.splitlines() if 'are proven and' in line]
+            done.write_text((status[-1] if status else 'proven') + '\n')
+            return True, done.read_text().strip(), blacklist.read_text().split()
+        # an internal net whose bits are ordered differently in the two texts cannot be matched
+        # by name, so leave the nets that equiv_simple could not match out once and prove the
+        # ports and registers without them
+        names = sorted({m.group(1) for m in UNPROVEN.finditer(text)}) if attempt == 0 else []
+        if not names or set(names) & port_names(old_path, old):
+            break
+        blacklist.write_text('\n'.join(names) + '\n')
+    return False, f'not proven, see {log}', []
+
+
+def read_renames(path):
+    renames = {}
+    if path:
+        for line in path.read_text().splitlines():
+            fields = line.split('#')[0].split()
+            if fields:
+                renames.setdefault(fields[0], []).append((fields[1], fields[2]))
+    return renames
+
+
+def port_names(path, unit):
+    ports = set()
+    inside = False
+    for line in path.read_text().splitlines():
+        found = MODULE.match(line)
+        if found:
+            inside = found.group(1) == unit
+            continue
+        if inside and line.strip().startswith('wire ') and (' input ' in line or ' output ' in line):
+            ports.add(line.split()[-1].lstrip('\\'))
+    return ports
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument('--old', type=Path, required=True, help='hier build of the reference RTL')
+    parser.add_argument('--new', type=Path, required=True, help='hier build of the RTL to check')
+    parser.add_argument('--work', type=Path, required=True)
+    parser.add_argument('--top', default='crb_dfe_top')
+    parser.add_argument('--seq', type=int, default=2)
+    parser.add_argument('--timeout', type=int, default=7200, help='seconds per unit')
+    parser.add_argument('--renames', type=Path, help='module, register name in the old text, name in the new one')
+    args = parser.parse_args()
+
+    old_units = read_units(args.old)
+    new_units = read_units(args.new)
+    pairs = pair_units(old_units, new_units, args.top)
+    renames = read_renames(args.renames)
+    args.work.mkdir(parents=True, exist_ok=True)
+
+    failed = 0
+    for new in sorted(pairs):
+        old = pairs[new]
+        old_path, new_path = old_units[old], new_units[new]
+        if old == new:
+            print(f'SAME   {new}')
+            continue
+        proved, status, blacklist = prove(old_path, new_path, old, new, pairs, args.work, args.seq, renames, args.timeout)
+        failed += not proved
+        note = f' (nets left unmatched: {" ".join(blacklist)})' if blacklist else ''
+        print(f'{"PROVEN" if proved else "FAIL  "} {new} against {old}: {status}{note}', flush=True)
+    print(f'{len(pairs)} units, {sum(pairs[n] == n for n in pairs)} unchanged, '
+          f'{len(pairs) - sum(pairs[n] == n for n in pairs) - failed} proven, {failed} failed')
+    return 1 if failed else 0
+
+
+if __name__ == '__main__':
+    sys.exit(main())
