@@ -49,16 +49,12 @@ module crb_accum_basis
 
   // taps of the basis functions, lags clamped to -2 to +2
   for (genvar j = 0; j < BASIS_MAX; j++) begin : g_taps
-    crb_basis_t                     entry;
-    logic                           branch_built;
-    crb_dpd_tap_t                   tap;
-    logic signed  [  DPD_LAG_W-1:0] lag;
-    logic         [DELAY_IDX_W-1:0] data_tap;
+    crb_basis_t                   entry;
+    crb_dpd_tap_t                 tap;
+    logic signed  [DPD_LAG_W-1:0] lag;
 
     assign entry = i_cfg.basis[j];
-    assign branch_built = int'(entry.branch) < NUM_BRANCHES_MAX;
-    assign tap = branch_built ? i_cfg.tap[entry.branch] : '0;
-    assign data_tap = DELAY_IDX_W'(LOOK_AHEAD) + DELAY_IDX_W'(tap.mem_delay);
+    assign tap   = (int'(entry.branch) < NUM_BRANCHES_MAX) ? i_cfg.tap[entry.branch] : '0;
 
     always_comb begin
       lag = tap.lag;
@@ -71,10 +67,10 @@ module crb_accum_basis
 
     always_ff @(posedge i_clk) begin
       if (i_load) begin
-        used_r[j] <= entry.used && branch_built;
+        used_r[j] <= entry.used && (int'(entry.branch) < NUM_BRANCHES_MAX);
         power_r[j] <= entry.power;
-        data_tap_r[j] <= data_tap;
-        power_tap_r[j] <= data_tap + DELAY_IDX_W'(int'(lag));
+        data_tap_r[j] <= DELAY_IDX_W'(LOOK_AHEAD) + DELAY_IDX_W'(tap.mem_delay);
+        power_tap_r[j] <= DELAY_IDX_W'(LOOK_AHEAD) + DELAY_IDX_W'(tap.mem_delay) + DELAY_IDX_W'(int'(lag));
       end
     end
   end

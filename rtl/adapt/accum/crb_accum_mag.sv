@@ -21,15 +21,15 @@ module crb_accum_mag
   localparam int ROOT_STAGES = MAG_W;
   localparam int STAGES = ROOT_STAGES + 3;
 
-  logic                      valid_r    [         STAGES];
-  logic                      first_r    [         STAGES];
-  crb_iq_t                   v_r        [         STAGES];
-  crb_iq_t                   x_r        [         STAGES];
+  logic                      valid_r    [       STAGES];
+  logic                      first_r    [       STAGES];
+  crb_iq_t                   v_r        [       STAGES];
+  crb_iq_t                   x_r        [       STAGES];
   logic     [RADICAND_W-2:0] square_i_r;
   logic     [RADICAND_W-2:0] square_q_r;
-  logic     [RADICAND_W-1:0] radicand_r [    ROOT_STAGES];
-  logic     [     REM_W-1:0] rem_r      [1:ROOT_STAGES-1];
-  crb_mag_t                  root_r     [  1:ROOT_STAGES];
+  logic     [RADICAND_W-1:0] radicand_r [  ROOT_STAGES];
+  logic     [     REM_W-1:0] rem_r      [  ROOT_STAGES];
+  crb_mag_t                  root_r     [ROOT_STAGES+1];
   logic     [   2*MAG_W-1:0] shifted;
 
   // side band through the squares, the sum, the root and the normalization
@@ -66,27 +66,20 @@ module crb_accum_mag
   end
 
   // exact square root, one result bit per stage
+  assign rem_r[0]  = '0;
+  assign root_r[0] = '0;
+
   for (genvar s = 0; s < ROOT_STAGES; s++) begin : g_root
-    logic     [REM_W-1:0] rem_in;
-    crb_mag_t             root_in;
-    logic     [REM_W+1:0] remainder;
-    logic     [REM_W+2:0] difference;
-    logic                 fits;
+    logic [REM_W+1:0] remainder;
+    logic [REM_W+2:0] difference;
+    logic             fits;
 
-    if (s == 0) begin : g_first
-      assign rem_in  = '0;
-      assign root_in = '0;
-    end else begin : g_later
-      assign rem_in  = rem_r[s];
-      assign root_in = root_r[s];
-    end
-
-    assign remainder = {rem_in, radicand_r[s][RADICAND_W-1-:2]};
-    assign difference = {1'b0, remainder} - {2'b00, root_in, 2'b01};
+    assign remainder = {rem_r[s], radicand_r[s][RADICAND_W-1-:2]};
+    assign difference = {1'b0, remainder} - {2'b00, root_r[s], 2'b01};
     assign fits = ~difference[REM_W+2];
 
     always_ff @(posedge i_clk) begin
-      root_r[s+1] <= {root_in[MAG_W-2:0], fits};
+      root_r[s+1] <= {root_r[s][MAG_W-2:0], fits};
     end
 
     if (s < ROOT_STAGES - 1) begin : g_next

@@ -29,8 +29,7 @@ module crb_accum_scale
   logic     [     BOUND_W-1:0] bound_r      [    POWERS];
   logic     [     BOUND_W-1:0] bound_less_r [    POWERS];
   logic     [     SHIFT_W-1:0] shift_r      [    POWERS];
-  exp_t                        steps        [    POWERS];
-  exp_t                        steps_r      [2:POWERS-1];
+  exp_t                        steps_r      [    POWERS];
   exp_t                        zeros_times_r[    POWERS];
   exp_t                        offset_r     [    POWERS];
   exp_t                        exp_r        [    POWERS];
@@ -60,14 +59,10 @@ module crb_accum_scale
   // SETUP_CLOCKS - 2 clocks of the start, when the results are loaded
 
   // nonzero peak and its normalization
-  logic [PEAK_SHIFT_W-1:0] peak_zeros;
-
-  assign peak_zeros = leading_zeros(peak_r);
-
   always_ff @(posedge i_clk) begin
     peak_r <= (i_v_peak == '0) ? MAG_W'(1) : i_v_peak;
-    zeros_r <= peak_zeros;
-    norm_peak_r <= peak_r << peak_zeros;
+    zeros_r <= leading_zeros(peak_r);
+    norm_peak_r <= peak_r << leading_zeros(peak_r);
   end
 
   // powers of the peak, doubling a product below 2^31
@@ -86,10 +81,6 @@ module crb_accum_scale
 
   // bound, shift and exponent of each power
   for (genvar k = 0; k < POWERS; k++) begin : g_power_exp
-    logic [LENGTH_W-1:0] bound_length;
-
-    assign bound_length = bit_length(bound_less_r[k]);
-
     if (k == 0) begin : g_unit
       always_ff @(posedge i_clk) begin
         bound_r[k] <= BOUND_W'(peak_r) << MAG_W;
@@ -102,24 +93,22 @@ module crb_accum_scale
 
     always_ff @(posedge i_clk) begin
       bound_less_r[k] <= bound_r[k] - BOUND_W'(1);
-      if (bound_length > LENGTH_W'(MANT_W - 1)) begin
-        shift_r[k] <= SHIFT_W'(bound_length - LENGTH_W'(MANT_W - 1));
+      if (bit_length(bound_less_r[k]) > LENGTH_W'(MANT_W - 1)) begin
+        shift_r[k] <= SHIFT_W'(bit_length(bound_less_r[k]) - LENGTH_W'(MANT_W - 1));
       end else begin
         shift_r[k] <= '0;
       end
       zeros_times_r[k] <= exp_t'(k) * exp_t'(zeros_r);
-      offset_r[k] <= zeros_times_r[k] + steps[k] + exp_t'(EXP_BIAS - k);
+      offset_r[k] <= zeros_times_r[k] + steps_r[k] + exp_t'(EXP_BIAS - k);
       exp_r[k] <= offset_r[k] - exp_t'(shift_r[k]);
     end
 
     if (k < 2) begin : g_no_steps
-      assign steps[k] = '0;
+      assign steps_r[k] = '0;
     end else begin : g_steps
       always_ff @(posedge i_clk) begin
-        steps_r[k] <= steps[k-1] + exp_t'(step[k]);
+        steps_r[k] <= steps_r[k-1] + exp_t'(step[k]);
       end
-
-      assign steps[k] = steps_r[k];
     end
   end
 

@@ -341,15 +341,15 @@ module crb_corr_accum
     o_prob_rd_data <= ram_rdata;
   end
 
-  // verilog_format: off
 `ifndef SYNTHESIS
-  logic [PROB_ADDR_W:0] write_count_r;
+  // verilog_format: off
+  logic [PROB_ADDR_W:0] write_count_q;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || (state_r == IDLE)) begin
-      write_count_r <= '0;
+      write_count_q <= '0;
     end else if (write_en_r) begin
-      write_count_r <= write_count_r + 1'b1;
+      write_count_q <= write_count_q + 1'b1;
     end
   end
 
@@ -387,19 +387,19 @@ module crb_corr_accum
 
   a_write_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      write_en_r |-> (int'(write_addr_r) == int'(write_count_r)))
+      write_en_r |-> (int'(write_addr_r) == int'(write_count_q)))
   else $error("crb_corr_accum: write of address %0d out of order", write_addr_r);
 
   a_done_after_last_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_done |-> ($past(write_en_r) && (int'($past(write_addr_r)) == PROB_ENTRIES - 1)
-                  && (int'(write_count_r) == PROB_ENTRIES) && !write_en_r))
+                  && (int'(write_count_q) == PROB_ENTRIES) && !write_en_r))
   else $error("crb_corr_accum: done before the last write");
 
   a_pass_req_pulse :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_pass_req |=> !o_pass_req)
   else $error("crb_corr_accum: pass request longer than one clock");
-`endif
   // verilog_format: on
+`endif
 
 endmodule
