@@ -2,6 +2,7 @@
 """Unit-by-unit equivalence of two elaborations of the design with yosys."""
 
 import argparse
+import concurrent.futures
 import re
 import subprocess
 import sys
@@ -165,6 +166,7 @@ def main():
     parser.add_argument('--work', type=Path, required=True)
     parser.add_argument('--top', default='crb_dfe_top')
     parser.add_argument('--seq', type=int, default=2)
+    parser.add_argument('--jobs', type=int, default=4)
     parser.add_argument('--timeout', type=int, default=7200, help='seconds per unit')
     parser.add_argument('--renames', type=Path, help='module, register name in the old text, name in the new one')
     args = parser.parse_args()
@@ -175,19 +177,21 @@ def main():
     renames = read_renames(args.renames)
     args.work.mkdir(parents=True, exist_ok=True)
 
-    failed = 0
+    changed = sorted(new for new in pairs if pairs[new] != new)
     for new in sorted(pairs):
-        old = pairs[new]
-        old_path, new_path = old_units[old], new_units[new]
-        if old == new:
-            print(f'SAME   {new}')
-            continue
-        proved, status, blacklist = prove(old_path, new_path, old, new, pairs, args.work, args.seq, renames, args.timeout)
-        failed += not proved
-        note = f' (nets left unmatched: {" ".join(blacklist)})' if blacklist else ''
-        print(f'{"PROVEN" if proved else "FAIL  "} {new} against {old}: {status}{note}', flush=True)
-    print(f'{len(pairs)} units, {sum(pairs[n] == n for n in pairs)} unchanged, '
-          f'{len(pairs) - sum(pairs[n] == n for n in pairs) - failed} proven, {failed} failed')
+        if pairs[new] == new:
+            print(f'SAME   {new}', flush=True)
+    failed = 0
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        runs = {pool.submit(prove, old_units[pairs[new]], new_units[new], pairs[new], new, pairs, args.work,
+                            args.seq, renames, args.timeout): new for new in changed}
+        for run in concurrent.futures.as_completed(runs):
+            new = runs[run]
+            proved, status, blacklist = run.result()
+            failed += not proved
+            note = f' (nets left unmatched: {" ".join(blacklist)})' if blacklist else ''
+            print(f'{"PROVEN" if proved else "FAIL  "} {new} against {pairs[new]}: {status}{note}', flush=True)
+    print(f'{len(pairs)} units, {len(pairs) - len(changed)} unchanged, {len(changed) - failed} proven, {failed} failed')
     return 1 if failed else 0
 
 

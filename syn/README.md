@@ -35,6 +35,7 @@ The model's clock-to-output delay is counted on top of the child's own output ar
 | --- | --- |
 | `make synth` | elaboration, split, every unit's synthesis and timing, and the summary, which fails on any negative slack or missing report |
 | `make -C syn hier` | elaboration and split only |
+| `make equiv` | the tree's units proved equivalent to those of `EQUIV_BASE`, as described under Equivalence |
 | `make -C syn netlists` | synthesis of the units of the modules in `NETLIST_MODULES` and of every unit below them, without timing (`make gls` uses it) |
 | `TOP_TIMING` | `modules` (default) or `flat`, as described under Timing |
 | `TOP`, `FILE_LIST`, `TOP_PARAMS` | top module, its file list and its parameter overrides (default `crb_dfe_top`, `rtl/crb_dfe.f`, shipped sizes) |
@@ -54,6 +55,12 @@ Run it with `make -j2 synth` to keep two flow runs at a time.
 | `<unit>/timing.rpt`, `<unit>/sta_time.txt` | worst setup and hold slack per corner, worst paths, every failing endpoint with its startpoint, output arrival times, feedthrough outputs, and run time and peak memory of the timing run |
 | `<top>/models.v` | port models of the top's children (`TOP_TIMING=modules`) |
 | `summary_<top>.txt` | one line per unit (instances, standard cells and macros of the unit itself, run times, peak memory, slack) and the cell total of the design |
+
+## Equivalence
+
+`make equiv` proves that the units of the tree implement the same logic as the units that `make synth` last mapped, so that the synthesis and timing figures still describe the tree after changes that keep the logic. It elaborates revision `EQUIV_BASE` (default `ea60c42`, the revision of the last synthesis figures) and the tree with `make -C syn hier` and pairs their units from the top down by instance name. A unit whose name is unchanged has the same text. Every other pair is proved by `equiv.py` with yosys: both units flattened, the units below them kept as black boxes under their old names, `equiv_make`, `equiv_simple -seq 2`, `equiv_induct -seq 2` and `equiv_status -assert`. A unit passes only if yosys reports every `$equiv` cell proven.
+
+Registers renamed since the base are listed in `equiv_renames.txt`, so that they are matched by their new names. An internal net whose bits are ordered differently in the two texts (an unpacked array written as a packed one) cannot be matched by name. When `equiv_simple` leaves only such nets unproven, and none of them is a port, the proof is run once more with them left out of the matching, and the summary names them. Ports and registers are still matched and proved. A proof that runs past `--timeout` (two hours per unit) fails. The summary (`BUILD/equiv/summary.txt`) gives one line per unit.
 
 ## Layout
 
