@@ -177,10 +177,11 @@ def main():
     renames = read_renames(args.renames)
     args.work.mkdir(parents=True, exist_ok=True)
 
-    changed = sorted(new for new in pairs if pairs[new] != new)
-    for new in sorted(pairs):
-        if pairs[new] == new:
-            print(f'SAME   {new}', flush=True)
+    # the top keeps its name, so its text is compared
+    changed = sorted(new for new in pairs
+                     if pairs[new] != new or old_units[new].read_bytes() != new_units[new].read_bytes())
+    for new in sorted(set(pairs) - set(changed)):
+        print(f'SAME   {new}', flush=True)
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runs = {pool.submit(prove, old_units[pairs[new]], new_units[new], pairs[new], new, pairs, args.work,
