@@ -102,7 +102,7 @@ def prove(old_path, new_path, old, new, pairs, work, seq, renames, timeout):
     blacklist = work / f'{new}.blacklist'
     blacklist.write_text('')
     mapped = ''.join(f'rename {a} {b}\n' for a, b in renames.get(new.split('__')[0], []))
-    for attempt in range(2):
+    for attempt in range(4):
         script = work / f'{new}.ys'
         script.write_text(
             f'read_rtlil {old_path}\n'
@@ -126,13 +126,14 @@ def prove(old_path, new_path, old, new, pairs, work, seq, renames, timeout):
             status = [line.strip() for line in text.splitlines() if 'are proven and' in line]
             done.write_text((status[-1] if status else 'proven') + '\n')
             return True, done.read_text().strip(), blacklist.read_text().split()
-        # an internal net whose bits are ordered differently in the two texts cannot be matched
-        # by name, so leave the nets that equiv_simple could not match out once and prove the
-        # ports and registers without them
-        names = sorted({m.group(1) for m in UNPROVEN.finditer(text)}) if attempt == 0 else []
-        if not names or set(names) & port_names(old_path, old):
+        # an internal net whose bits are ordered differently in the two texts, or which differs
+        # only where no port can see it, cannot be matched by name, so leave the nets that stayed
+        # unproven out of the matching and prove the ports and registers without them
+        left_out = set(blacklist.read_text().split())
+        names = {m.group(1) for m in UNPROVEN.finditer(text)} - left_out
+        if not names or names & port_names(old_path, old):
             break
-        blacklist.write_text('\n'.join(names) + '\n')
+        blacklist.write_text('\n'.join(sorted(left_out | names)) + '\n')
     return False, f'not proven, see {log}', []
 
 
