@@ -100,7 +100,8 @@ def prove(old_path, new_path, old, new, pairs, work, seq, renames, timeout):
         return True, done.read_text().strip() + ' (earlier run)', (work / f'{new}.blacklist').read_text().split()
     gate.write_text(gate_text(new_path, new, pairs))
     blacklist = work / f'{new}.blacklist'
-    blacklist.write_text('')
+    if not blacklist.exists():
+        blacklist.write_text('')
     mapped = ''.join(f'rename {a} {b}\n' for a, b in renames.get(new.split('__')[0], []))
     for attempt in range(4):
         script = work / f'{new}.ys'
@@ -109,6 +110,8 @@ def prove(old_path, new_path, old, new, pairs, work, seq, renames, timeout):
             f'rename {old} gold\n'
             f'read_rtlil {gate}\n'
             'proc; flatten gold gate; memory; opt_clean\n'
+            # a cell that drives a net left out would still be matched by its own name
+            + ('rename -hide t:$*\n' if blacklist.read_text().split() else '')
             + (f'cd gold\n{mapped}cd ..\n' if mapped else '') +
             f'equiv_make -blacklist {blacklist} gold gate equiv\n'
             'hierarchy -top equiv\n'
