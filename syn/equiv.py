@@ -91,7 +91,7 @@ def gate_text(path, unit, pairs):
     return '\n'.join(out) + '\n'
 
 
-def prove(old_path, new_path, old, new, pairs, work, seq, renames, timeout):
+def prove(old_path, new_path, old, new, pairs, work, seq, renames, unmatched, timeout):
     gate = work / f'{new}.gate.rtlil'
     log = work / f'{new}.log'
     # unit names carry the hash of their text, so a proof of the same pair stands
@@ -101,7 +101,7 @@ def prove(old_path, new_path, old, new, pairs, work, seq, renames, timeout):
     gate.write_text(gate_text(new_path, new, pairs))
     blacklist = work / f'{new}.blacklist'
     if not blacklist.exists():
-        blacklist.write_text('')
+        blacklist.write_text(''.join(f'{net}\n' for net in unmatched.get(new.split('__')[0], [])))
     mapped = ''.join(f'rename {a} {b}\n' for a, b in renames.get(new.split('__')[0], []))
     for attempt in range(4):
         script = work / f'{new}.ys'
@@ -110,8 +110,6 @@ def prove(old_path, new_path, old, new, pairs, work, seq, renames, timeout):
             f'rename {old} gold\n'
             f'read_rtlil {gate}\n'
             'proc; flatten gold gate; memory; opt_clean\n'
-            # a cell that drives a net left out would still be matched by its own name
-            + ('rename -hide t:$*\n' if blacklist.read_text().split() else '')
             + (f'cd gold\n{mapped}cd ..\n' if mapped else '') +
             f'equiv_make -blacklist {blacklist} gold gate equiv\n'
             'hierarchy -top equiv\n'
@@ -150,6 +148,16 @@ def read_renames(path):
     return renames
 
 
+def read_unmatched(path):
+    unmatched = {}
+    if path:
+        for line in path.read_text().splitlines():
+            fields = line.split('#')[0].split()
+            if fields:
+                unmatched.setdefault(fields[0], []).append(fields[1])
+    return unmatched
+
+
 def port_names(path, unit):
     ports = set()
     inside = False
@@ -169,9 +177,10 @@ def main():
     parser.add_argument('--new', type=Path, required=True, help='hier build of the RTL to check')
     parser.add_argument('--work', type=Path, required=True)
     parser.add_argument('--top', default='crb_dfe_top')
-    parser.add_argument('--seq', type=int, default=2)
+    parser.add_argument('--seq', type=int, default=4)
     parser.add_argument('--jobs', type=int, default=4)
     parser.add_argument('--timeout', type=int, default=7200, help='seconds per unit')
+    parser.add_argument('--unmatched', type=Path, help='module, internal net left out of the matching')
     parser.add_argument('--renames', type=Path, help='module, register name in the old text, name in the new one')
     args = parser.parse_args()
 
@@ -179,17 +188,17 @@ def main():
     new_units = read_units(args.new)
     pairs = pair_units(old_units, new_units, args.top)
     renames = read_renames(args.renames)
+    unmatched = read_unmatched(args.unmatched)
     args.work.mkdir(parents=True, exist_ok=True)
 
-    # the top keeps its name, so its text is compared
-    changed = sorted(new for new in pairs
-                     if pairs[new] != new or old_units[new].read_bytes() != new_units[new].read_bytes())
+    # the top's name carries no hash of its text, so the top is always proved
+    changed = sorted(new for new in pairs if pairs[new] != new or '__' not in new)
     for new in sorted(set(pairs) - set(changed)):
         print(f'SAME   {new}', flush=True)
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runs = {pool.submit(prove, old_units[pairs[new]], new_units[new], pairs[new], new, pairs, args.work,
-                            args.seq, renames, args.timeout): new for new in changed}
+                            args.seq, renames, unmatched, args.timeout): new for new in changed}
         for run in concurrent.futures.as_completed(runs):
             new = runs[run]
             proved, status, blacklist = run.result()
