@@ -91,7 +91,7 @@ def gate_text(path, unit, pairs):
     return '\n'.join(out) + '\n'
 
 
-def prove(old_path, new_path, old, new, pairs, work, seq, renames, unmatched, timeout):
+def prove(old_path, new_path, old, new, pairs, work, seq, renames, unmatched, inline, timeout):
     gate = work / f'{new}.gate.rtlil'
     log = work / f'{new}.log'
     # unit names carry the hash of their text, so a proof of the same pair stands
@@ -105,10 +105,15 @@ def prove(old_path, new_path, old, new, pairs, work, seq, renames, unmatched, ti
     mapped = ''.join(f'rename {a} {b}\n' for a, b in renames.get(new.split('__')[0], []))
     for attempt in range(4):
         script = work / f'{new}.ys'
+        # a child unit listed to be inlined replaces its black box in both texts
+        children = ''.join(f'read_rtlil {old_path.parent / (name + ".rtlil")}\n'
+                           for name in sorted(set(pairs.values()))
+                           if name.split('__')[0] in inline.get(new.split('__')[0], []))
         script.write_text(
             f'read_rtlil {old_path}\n'
             f'rename {old} gold\n'
             f'read_rtlil {gate}\n'
+            + children +
             'proc; flatten gold gate; memory; opt_clean\n'
             + (f'cd gold\n{mapped}cd ..\n' if mapped else '') +
             f'equiv_make -blacklist {blacklist} gold gate equiv\n'
@@ -149,13 +154,15 @@ def read_renames(path):
 
 
 def read_unmatched(path):
-    unmatched = {}
+    unmatched, inline = {}, {}
     if path:
         for line in path.read_text().splitlines():
             fields = line.split('#')[0].split()
-            if fields:
+            if len(fields) == 3 and fields[1] == 'inline':
+                inline.setdefault(fields[0], []).append(fields[2])
+            elif fields:
                 unmatched.setdefault(fields[0], []).append(fields[1])
-    return unmatched
+    return unmatched, inline
 
 
 def port_names(path, unit):
@@ -188,7 +195,7 @@ def main():
     new_units = read_units(args.new)
     pairs = pair_units(old_units, new_units, args.top)
     renames = read_renames(args.renames)
-    unmatched = read_unmatched(args.unmatched)
+    unmatched, inline = read_unmatched(args.unmatched)
     args.work.mkdir(parents=True, exist_ok=True)
 
     # the top's name carries no hash of its text, so the top is always proved
@@ -198,7 +205,7 @@ def main():
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         runs = {pool.submit(prove, old_units[pairs[new]], new_units[new], pairs[new], new, pairs, args.work,
-                            args.seq, renames, unmatched, args.timeout): new for new in changed}
+                            args.seq, renames, unmatched, inline, args.timeout): new for new in changed}
         for run in concurrent.futures.as_completed(runs):
             new = runs[run]
             proved, status, blacklist = run.result()
