@@ -1495,7 +1495,7 @@ Every unit below the top is timed with the netlists of all units below it linked
 Results
 ~~~~~~~
 
-Slack in ps at the slow (WC) and fast (BC) corners, 2.713 ns clock, after ``repair_design`` and before placement, measured by ``make synth``. Cells are the standard cells of the unit itself, without the units it instantiates. The full run was made on revision ``f7adb87`` with its 51 units. ``crb_cfr_cancel`` was then made a unit, so that the delay line of a CFR stage can be laid out, and ``make synth`` was run again. That run synthesized only the three cancellation units and the three stages, timed them and the chain again, and took the other figures over from the full run. ``make synth`` was run a third time on revision ``16c8aa7``, after the solver split, the lead-in time-out and the reset of the sequencer's iteration copies and of the AXI read beat. It synthesized again the units whose elaborated text changed (the sequencer, the adaptation registers, the solver and three of its arithmetic units, the AXI memory port, the engine, the chain, the CFR stages and the peak detector) and took the rest over. The table gives the summary of this third run: 6,856,099 standard cells and 337 macros over 54 units, worst setup +409.6 ps at WC, and the hold failures below unchanged. The engine's worst setup path now ends in the adaptation registers (+659.4 ps). Two units changed after that run. The CFR stage now drives its output stream from one process, which yosys proves equivalent to the synthesized text (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on each of the three elaborated stages), and the alignment unit now ignores a pass request that arrives with a start request. ``make synth`` of the released revision was run for those four units with every unit below them (``make -C syn`` with the stage and alignment ``timing.rpt`` targets). The stages map to 995 cells each against 991 with the same slack, and the alignment unit to 93,128 cells against 93,513 with +1024.5 ps of setup at WC against +1009.9 ps, so the design has 6,855,762 standard cells. The table gives these figures. The engine, the chain and the top above them were not timed again. Every other unit keeps its name, which is derived from its elaborated text, and so is the unit of the third run.
+Slack in ps at the slow (WC) and fast (BC) corners, 2.713 ns clock, after ``repair_design`` and before placement, measured by ``make synth``. Cells are the standard cells of the unit itself, without the units it instantiates. The full run was made on revision ``f7adb87`` with its 51 units. ``crb_cfr_cancel`` was then made a unit, so that the delay line of a CFR stage can be laid out, and ``make synth`` was run again. That run synthesized only the three cancellation units and the three stages, timed them and the chain again, and took the other figures over from the full run. ``make synth`` was run a third time on revision ``16c8aa7``, after the solver split, the lead-in time-out and the reset of the sequencer's iteration copies and of the AXI read beat. It synthesized again the units whose elaborated text changed (the sequencer, the adaptation registers, the solver and three of its arithmetic units, the AXI memory port, the engine, the chain, the CFR stages and the peak detector) and took the rest over. The table gives the summary of this third run: 6,856,099 standard cells and 337 macros over 54 units, worst setup +409.6 ps at WC, and the hold failures below unchanged. The engine's worst setup path now ends in the adaptation registers (+659.4 ps). Two units changed after that run. The CFR stage now drives its output stream from one process, which yosys proves equivalent to the synthesized text (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on each of the three elaborated stages), and the alignment unit now ignores a pass request that arrives with a start request. ``make synth`` of the released revision was run for those four units with every unit below them (``make -C syn`` with the stage and alignment ``timing.rpt`` targets). The stages map to 995 cells each against 991 with the same slack, and the alignment unit to 93,128 cells against 93,513 with +1024.5 ps of setup at WC against +1009.9 ps, so the design has 6,855,762 standard cells. The table gives these figures. The engine, the chain and the top above them were not timed again. Every other unit keeps its name, which is derived from its elaborated text, and so is the unit of the third run. The RTL was then changed for style only in the upconverter, the register blocks, the memory port, the alignment and capture units, the solver, the actuator, the conditioner and the statistics unit. ``make equiv`` proves each unit whose elaborated text changed equivalent to the unit of revision ``ea60c42`` that these figures describe (results under Equivalence below), so the figures stand for the released RTL.
 
 ==============================  =========  ========  ========  =======  ========  =======
 unit                            instances  cells     WC setup  WC hold  BC setup  BC hold
@@ -1526,6 +1526,11 @@ crb_protect                     1          2,259     1072.4    2.6      1502.5  
 A unit's slack covers every unit below it. The largest modules without a row of their own are ``crb_duc_carrier`` (16 instances, 112,382 cells), ``crb_cfr_peak_detect`` (12, 35,178), ``crb_cfr_pulse_gen`` (96, 16,024), ``crb_dpd_branch`` (48, 16,303) and ``crb_accum_lane`` (64, 8,820). The whole design has 6,855,762 standard cells and 337 memory macros over 54 units (6,856,099 in the third run, 6,856,186 in the second run and 6,856,522 over 51 units in the full run, where each stage and its cancellation logic were mapped together).
 
 Synthesis of the 51 units of the full run took 99.8 minutes of run time in total, the longest being ``crb_duc_carrier`` at 17.5 minutes, and no run used more than 0.6 GB. The 22 timing runs took 45.5 minutes, the longest being the adaptation engine at 14.2 minutes and 7.1 GB, and a chain took 5.8 minutes and 6.6 GB. Elaboration and the split take 16 s and 7 s. With two runs at a time the full run took 74 minutes of wall-clock time on the shared machine, which was loaded by other builds and, for the last hour, by two layout runs. The second run took 13 minutes.
+
+Equivalence
+~~~~~~~~~~~
+
+``make equiv`` compares the tree with revision ``ea60c42``, whose units the table above describes. Of the 54 units of the shipped design, 34 have the same elaborated text as in ``ea60c42`` and keep their names. The other 20 were proved equivalent to their synthesized text with ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the flattened unit, the units below it kept as black boxes: the top, the adaptation engine, ``crb_align``, ``crb_axi_mem``, ``crb_capture``, ``crb_corr_accum`` (unchanged source whose elaborated cells come out in another order), ``crb_dpd_actuator``, ``crb_dpd_mag``, ``crb_dpd_sum``, ``crb_duc``, ``crb_duc_carrier``, ``crb_oc_correct``, ``crb_oc_farrow``, ``crb_out_cond``, ``crb_regs``, ``crb_regs_adapt``, ``crb_regs_chain``, ``crb_stats``, ``crb_tx_chain`` and ``crb_solver``. Two units needed nets left out of the matching. In ``crb_align`` the fine-delay unit's radicand is an unpacked array in one text and a packed one in the other, so its bits cannot be matched by name. In ``crb_solver`` the complex MAC now negates with the package rule, which keeps a zero positive where the old text made it negative. The 27 nets and registers of the MAC and its four adders that carry that sign are listed in ``syn/equiv_unmatched.txt`` and the adders are inlined for the proof, so their sums are proved equal. Every port of both units and every other register are matched and proved. A style rework of the accumulator passed its tests but was not kept, because the flat proof did not close on it (known issues).
 
 Known failures
 ~~~~~~~~~~~~~~
@@ -1672,10 +1677,13 @@ row_1r1w_64x100 (1 row, 2 columns). No grid can use ``fakeram7_256x256`` or
 ``fakeram7_64x256`` (interface specification, Memories), so their models are
 in no build.
 
-The reduced top-level suite took 28 min of CPU time on the macro build (all
-73 tests of that time passed, ``dv/tb/tests_reduced.txt`` run on the macro
-build by hand),
-too much to add to CI. ``tb-test-macros`` runs seven of its tests instead:
+The reduced top-level suite took 28 min of CPU time on the macro build when it
+had 73 tests, which all passed (``dv/tb/tests_reduced.txt`` run on the macro
+build by hand). The list of revision ``0b95590`` (140 runs of 97 tests) was
+run the same way: 139 runs passed, and ``lead_in_timeout_reset`` was stopped
+by its wall-clock limit of 1,800 s (4.2 million clocks on a build that also
+carries the coverage hook, at a load average near 20), so it has no result
+on the macro build. The whole list is too much to add to CI. ``tb-test-macros`` runs seven of its tests instead:
 capture_checks, one whole iteration through capture, alignment, accumulation,
 solution and synthesis, which writes and reads both capture grids, the
 problem memory grid, the solver's register files and the LUT copies through
@@ -1885,7 +1893,7 @@ Two units had outputs that depended on initial values. ``crb_axi_mem`` drove ``o
 Reduced top under the top-level harness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gls-top`` (part of ``make gls``) synthesizes the reduced top with the rules of ``make synth`` (``TOP_PARAMS`` of the reduced build, in a synthesis folder of its own) and runs tests of the top-level suite on the linked unit netlists, with the C++ harness and the reference model unchanged. Every DAC beat, every carrier ``tready``, every APB and AXI answer, ``o_irq`` and ``o_obs_chain_sel`` are compared with the model in every clock, as in the RTL suite. The netlist has 2,709,095 standard cells and 73 macros (36 fakeram7_256x32, 21 fakeregfile_128x64, 16 fakeram7_2048x39) in 54 unit netlists. The macros run on the models of ``dv/macros``. The netlist was synthesized before the two last RTL changes of the release, the CFR stage's single output driver (proved equivalent) and the alignment unit's refusal of a pass request that comes with a start (a case that, by reasoning, the engine does not produce), and neither ``make gls-top`` nor ``make gls-top-x`` was run again after them.
+``make gls-top`` (part of ``make gls``) synthesizes the reduced top with the rules of ``make synth`` (``TOP_PARAMS`` of the reduced build, in a synthesis folder of its own) and runs tests of the top-level suite on the linked unit netlists, with the C++ harness and the reference model unchanged. Every DAC beat, every carrier ``tready``, every APB and AXI answer, ``o_irq`` and ``o_obs_chain_sel`` are compared with the model in every clock, as in the RTL suite. The netlist has 2,709,095 standard cells and 73 macros (36 fakeram7_256x32, 21 fakeregfile_128x64, 16 fakeram7_2048x39) in 54 unit netlists. The macros run on the models of ``dv/macros``. The netlist was synthesized before the last RTL changes of the release: the CFR stage's single output driver and the style changes, which ``make equiv`` proves equivalent to the synthesized text, and the alignment unit's refusal of a pass request that comes with a start (a case that, by reasoning, the engine does not produce). Neither ``make gls-top`` nor ``make gls-top-x`` was run again after them.
 
 Verilator does not read the primitives of the ASAP7 cell models, so Yosys builds a behavioural model of every cell from the function of its Liberty description (the RVT libraries of the slow corner, which synthesis maps to) at run time into the build folder. A single Verilator run of the whole netlist needs more memory than the machine has (its first pass passed 10 GB within 90 s), so every unit of 2,000 cells or more is verilated alone into a library (``--lib-create``), the units below it first, and ``crb_gls_top`` links them and gives the harness the unpacked-array ports of the RTL top. Verilator cannot resolve module names that contain a double underscore, so the unit copies in the build folder are named with one (``crb_dpd_mag_fb09b8c387``). The flip-flops start from random values (``--x-initial unique``), as in the RTL suite, and the simulation is two-state with zero delay.
 
@@ -1958,7 +1966,7 @@ Every control output was known from the first reset edge on, and every read retu
 Not run
 ~~~~~~~
 
-Simulation with delays (SDF). The reduced top under the harness runs four of the 115 tests of the reduced top-level list, on one seed each and two-state. From X, the reduced top is never simulated whole: no run holds both chains, the second chain is simulated in none, and units in different runs never meet. The X runs cover reset and 40 clocks of reads only, with no APB write, no accepted carrier beat, no strobe and no observation traffic. The shipped top is not simulated at gate level. ``crb_protect`` and ``crb_out_cond`` run 3,000 clocks only in the unit runs, because Icarus takes 0.1 to 0.5 s per clock on each of them on this machine, depending on its load.
+Simulation with delays (SDF). The reduced top under the harness runs four of the 137 tests of the reduced top-level list, on one seed each and two-state. From X, the reduced top is never simulated whole: no run holds both chains, the second chain is simulated in none, and units in different runs never meet. The X runs cover reset and 40 clocks of reads only, with no APB write, no accepted carrier beat, no strobe and no observation traffic. The shipped top is not simulated at gate level. ``crb_protect`` and ``crb_out_cond`` run 3,000 clocks only in the unit runs, because Icarus takes 0.1 to 0.5 s per clock on each of them on this machine, depending on its load.
 
 Results
 -------
@@ -2008,21 +2016,19 @@ Results
      - ``cfr-bound``
    * - self-checking suites, unit and top level, targets included
      - all pass
-     - 571 passed, 0 failed (revision ``3ad554a``); the crest-factor miss is listed, not counted
+     - 620 passed, 0 failed (revision ``66d1a1f``); the crest-factor miss is listed, not counted
      - ``test``
    * - proofs with their simulation twins and deliberate test bugs
      - all pass
-     - 28 passed, 0 failed
+     - 28 passed, 0 failed (revision ``66d1a1f``)
      - ``formal``
    * - deliberate one-line RTL faults of the mutant table caught
      - every row, at most two waived
-     - 83 rows: 80 killed by their tests, 2 proved equivalent with eqy
-       (M18, M21), 1 waived with its reason (M43); M67 to M83 were run with
-       the runner's ``--only`` option, the others in the last full run
+     - 83 rows: 80 killed by their tests, 2 proved equivalent with eqy (M18, M21), 1 waived with its reason (M43), all in one run (revision ``66d1a1f``)
      - ``mutants``
    * - line and branch coverage of the RTL, and the test plan's cover points
      - 90 % each, every cover point
-     - 98.9 % of lines and 98.1 % of branches; 66 of 66 cover points (revision ``3ad554a``)
+     - 98.9 % of lines and 98.1 % of branches; 66 of 66 cover points (revision ``66d1a1f``)
      - ``coverage``
    * - PAPR at 0.01 % CCDF and CFR-added EVM per carrier
      - 7.5 dB and 2.0 %
@@ -2345,15 +2351,15 @@ The figures below are those of ``make coverage`` in a run of ``.ci/run`` from a 
      - Measured
    * - lines of the RTL
      - 90 %
-     - 98.9 % (5,140 of 5,196)
+     - 98.9 % (5,131 of 5,187)
    * - branches of the RTL
      - 90 %
-     - 98.1 % (1,840 of 1,875)
+     - 98.1 % (1,832 of 1,867)
    * - cover points of the test plan
      - every one
      - 66 of 66
 
-The run was made on revision ``3ad554a``. The cover points ``c_reject_overflow``, ``c_synth_waits_swap``, ``c_switch_in_holdoff``, ``c_lead_in_timeout``, ``c_bus_read_in_engine_reset``, ``c_refine_limit`` and ``c_refine_hollow``, which an earlier run missed, are reached by lut_overflow, synth_waits_swap, switch_holdoff, lead_in_timeout, capture_read_reset, align_refine_limit and align_refine_hollow.
+The run was made on revision ``66d1a1f``. The cover points ``c_reject_overflow``, ``c_synth_waits_swap``, ``c_switch_in_holdoff``, ``c_lead_in_timeout``, ``c_bus_read_in_engine_reset``, ``c_refine_limit`` and ``c_refine_hollow``, which an earlier run missed, are reached by lut_overflow, synth_waits_swap, switch_holdoff, lead_in_timeout, capture_read_reset, align_refine_limit and align_refine_hollow.
 
 Files under 90 % are the clamp functions whose arms end in ``return`` (``crb_dpd_sum``, ``crb_duc_combiner``, ``crb_duc_halfband``, ``crb_duc_x3``, ``crb_align_farrow``), ``crb_align_apply``, whose output clamps no test takes, and ``crb_sat_counter``, whose saturation no simulation reaches.
 
@@ -2379,6 +2385,12 @@ The shipped build runs on one simulation thread. Verilator's worker threads wait
    * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, revision ``3ad554a``
      - not finished when the results were written down
      - layout runs shared the machine at load averages of 18 to 30; ``make test`` gave 571 passed and 0 failed, coverage and the proofs passed, and the mutants were still running; an earlier run of the same tests failed only on the former 1,200 s wall-clock limit of lead_in_timeout_reset
+   * - ``.ci/run`` from a fresh clone with an empty HOME, six cores (``taskset -c 2-7``), revision ``66d1a1f``
+     - 83 min 18 s
+     - the two-core run below and equivalence proofs used the other two cores; every target passed: ``make test`` 620 passed and 0 failed, coverage, 28 proofs and all 83 mutant rows (80 killed, 2 equivalent, 1 waived); the run before it, on revision ``4818e36``, failed only on the 120 s and 180 s wall-clock limits of four new tests, now 600 s to 900 s
+   * - ``.ci/run`` from a fresh clone with an empty HOME, two cores (``taskset -c 0,1``), revision ``66d1a1f``
+     - stopped after 65 min
+     - 19 suites had passed (291 tests, none failed) and the reduced top-level suite was still running when the run was stopped to give its cores to an equivalence proof, so the released revision is not timed on two cores
    * - ``.ci/run`` from a fresh clone with an empty HOME, two cores (``taskset -c 0,1``), revision ``a72cb94``
      - 64 min 1 s
      - other builds and layout runs shared the machine and were free to use the same two cores; this revision had 77 of the 84 reduced top-level tests and 50 of the 66 mutant rows, which took 280 s and 3.9 min of CPU time more in the eight-core run (``tb-test`` and ``mutants``), so the later revision is expected near 69 min on two cores, not measured

@@ -54,6 +54,7 @@ With `-k` one failing target does not hide the others. `coverage` reads the data
 | `make mutants` | applies each deliberate fault of `dv/mutants/mutants.tsv` to a copy of the tree and runs the suite or the single test (`suite:test`) that must catch it, or proves it equivalent with eqy |
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from the data that `make test` leaves, with the exclusions of `dv/coverage/exclusions.txt`; fails under 90 %, on missing data, or on a cover point that is neither reached nor listed as a known issue |
 | `make synth` | outside CI: bottom-up synthesis of the shipped design for ASAP7 with the OpenROAD flow scripts, every unique module mapped once, timed before placement at the slow and fast corners |
+| `make equiv` | outside CI: every unit of the tree whose elaborated text differs from the units that `make synth` last mapped is proved equivalent to them with yosys, unit by unit |
 | `make pnr` | outside CI: the OpenROAD flow on every unit of at most 60,000 standard cells with the units below it, from their synthesis netlists, to routing and post-route timing at the slow and fast corners; fails on any unit in scope that is not routed clean with positive slack, and lists the larger units |
 | `make gls` | outside CI: the synthesized netlists of seven units in Icarus Verilog with the ASAP7 cell models, every flip-flop starting at X, against vectors recorded from their RTL; the reduced top's netlist under the top-level harness in Verilator (`make gls-top`, about two hours); and the reduced top's netlist from X through reset in Icarus (`make gls-top-x`) |
 
@@ -77,18 +78,19 @@ Measured on this repository's own testbenches. Each figure names the make target
 | upconverter images and NCO spurs, RTL output | 70 dB and 90 dB below the carrier | -86.5 dBc and -113.5 dBc | `make duc-spectrum` |
 | accumulator and solver durations | 52,000 and 8,000 clocks | 49,828 and 4,933 | `make accum-unit`, `make solver-unit` |
 | alignment estimate, start to estimates | 22,000 clocks | 21,118 | `make tb-test` (assertion a_estimation_clocks) |
-| self-checking tests, unit and top level, targets included | all pass | 571 passed, 0 failed on the released test revision `3ad554a`; the crest-factor miss is listed, not counted | `make test` |
-| proofs and their test bugs | all pass | 28 passed, 0 failed (four proofs, their simulation twins and test bugs), revision `3ad554a` | `make formal` |
-| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 83 rows: 80 killed by their tests, 2 proved equivalent with eqy, 1 waived with its reason; rows M67 to M83 were run with `dv/mutants/run_mutants.py --only`, the others in the last full run | `make mutants` |
-| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 98.9 % lines (5,140 of 5,196), 98.1 % branches (1,840 of 1,875); 66 of 66 cover points, revision `3ad554a` | `make coverage` |
+| self-checking tests, unit and top level, targets included | all pass | 620 passed, 0 failed on the released test revision `66d1a1f`; the crest-factor miss is listed, not counted | `make test` |
+| proofs and their test bugs | all pass | 28 passed, 0 failed (four proofs, their simulation twins and test bugs), revision `66d1a1f` | `make formal` |
+| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 83 rows: 80 killed by their tests, 2 proved equivalent with eqy, 1 waived with its reason, all in one run, revision `66d1a1f` | `make mutants` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 98.9 % lines (5,131 of 5,187), 98.1 % branches (1,832 of 1,867); 66 of 66 cover points, revision `66d1a1f` | `make coverage` |
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
-| the reduced top's synthesized netlist (2,709,095 cells, 73 macros, synthesized before the last two RTL changes, which the verification chapter names) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
+| the reduced top's synthesized netlist (2,709,095 cells, 73 macros, synthesized before the last RTL changes, which the verification chapter names) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
 | the reduced top's netlist from X in Icarus through reset, then APB reads, an AXI read and carrier beats | every control output known after reset | every control output known and every answer as specified, in three runs of 0.70 to 0.87 million cells, because the whole netlist needs about 25 GB to compile; the second chain is in no run | `make gls-top-x` |
-| setup slack before placement, whole shipped design, slow corner | positive | at least 409.6 ps in every unit; 6,855,762 cells and 337 macros over 54 units (timed on revision `16c8aa7`, with the CFR stages and the alignment unit synthesized and timed again on the released revision; the own logic of every other unit is unchanged since) | `make synth` |
+| setup slack before placement, whole shipped design, slow corner | positive | at least 409.6 ps in every unit; 6,855,762 cells and 337 macros over 54 units (timed on revision `16c8aa7`, with the CFR stages and the alignment unit synthesized and timed again on revision `ea60c42`; the own logic of every other unit is unchanged since, and every unit whose text changed after `ea60c42` is proved equivalent to it, see `make equiv` below) | `make synth` |
+| units whose RTL text changed after synthesis, against the synthesized units of revision `ea60c42` | every changed unit proved equivalent | 54 units: 34 unchanged, the other 20 (the top included) proved equivalent, none failed; the alignment unit's radicand and 27 nets of the solver's complex MAC are left out of the matching, and every port is proved | `make equiv` |
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis; after layout every such path closes: +13.5 ps into the pulse memory (`crb_cfr_pulse_gen`), +23.8 ps into the pulse software copy (`crb_cfr_mem_port`) and +5.9 ps into the delay line (one of the three `crb_cfr_cancel` variants) | `make synth`, `make pnr` |
 | layout of every unit of at most 60,000 cells with the units below it (37 units; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC | every unit in scope routed, no violation, positive slack | last run, in two parts (revisions `babb317` and `6b22115`, the same unit netlists by name): 18 of 37 routed with no router violation and positive slack at both corners, among them the pulse generator and a CFR cancellation unit with their memory macros; `crb_regs_adapt` routed but missed setup by 16.7 ps at WC; none of the eight largest finished detailed routing (part A; not run in part B for their 7 to 9.3 GB and hours of detailed route), three units were ended for memory in detailed route, and the rest were stopped at or before the deadline or not started; the 13 larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
 
-The released test revision `3ad554a` was run with `.ci/run` from a fresh clone with an empty HOME on all eight cores while layout runs shared the machine at load averages of 18 to 30. Its tests (571 passed, 0 failed), coverage and proofs in the table above come from that run. The mutant figure is that of the last full `make mutants` on revision `16c8aa7` together with runs of rows M67 to M83 alone, because the mutants of the released run had not finished when these results were written down. An earlier run of the same tests failed only on the wall-clock limit of `lead_in_timeout_reset` (1,200 s, reached at a load average near 30), which is now 1,800 s. Without other load, revision `16c8aa7` passed `.ci/run` in 24 min 11 s on all eight cores (134 min of CPU time). On two cores (`taskset -c 0,1`) `.ci/run` passed in one run in 64 min 1 s on revision `a72cb94`; a two-core run of the released tests was stopped after 85 minutes, when an eight-core run had shared its two cores, so the released suite was not timed on two cores.
+The released test revision `66d1a1f` was run with `.ci/run` from a fresh clone with an empty HOME on six of the eight cores (`taskset -c 2-7`), while a two-core run of the same revision and equivalence proofs used the other two. It passed every target of the test command in 83 min 18 s, and the tests (620 passed, 0 failed), coverage, proofs and mutants in the table above come from that run. The commits after it change documents and `make equiv`, which is outside CI, only. An earlier run of revision `4818e36` failed only on the wall-clock limits (120 s and 180 s) of four tests new in this release, which ran longer on the loaded coverage build; their limits are now 600 s to 900 s. Without other load, revision `16c8aa7` passed `.ci/run` in 24 min 11 s on all eight cores (134 min of CPU time). On two cores (`taskset -c 0,1`) `.ci/run` passed in 64 min 1 s on revision `a72cb94`. The two-core run of the released revision was stopped after 65 minutes, with 19 of its suites passed and the reduced top-level suite still running, so the released suite is not timed on two cores (known issues).
 
 ## Known issues
 
