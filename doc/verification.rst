@@ -2387,7 +2387,7 @@ The shipped build runs on one simulation thread. Verilator's worker threads wait
      - layout runs shared the machine at load averages of 18 to 30; ``make test`` gave 571 passed and 0 failed, coverage and the proofs passed, and the mutants were still running; an earlier run of the same tests failed only on the former 1,200 s wall-clock limit of lead_in_timeout_reset
    * - ``.ci/run`` from a fresh clone with an empty HOME, six cores (``taskset -c 2-7``), revision ``66d1a1f``
      - 83 min 18 s
-     - the two-core run below and equivalence proofs used the other two cores; every target passed: ``make test`` 620 passed and 0 failed, coverage, 28 proofs and all 83 mutant rows (80 killed, 2 equivalent, 1 waived); the run before it, on revision ``4818e36``, failed only on the 120 s and 180 s wall-clock limits of four new tests, now 600 s to 900 s
+     - the two-core run below and equivalence proofs used the other two cores; every target passed: ``make test`` 620 passed and 0 failed, coverage, 28 proofs and all 83 mutant rows (80 killed, 2 equivalent, 1 waived); in the run before it, on revision ``4818e36``, the tests failed only on the 120 s and 180 s wall-clock limits of four new tests, now 600 s to 900 s, and that run was stopped during the mutants
    * - ``.ci/run`` from a fresh clone with an empty HOME, two cores (``taskset -c 0,1``), revision ``66d1a1f``
      - stopped after 65 min
      - 19 suites had passed (291 tests, none failed) and the reduced top-level suite was still running when the run was stopped to give its cores to an equivalence proof, so the released revision is not timed on two cores
