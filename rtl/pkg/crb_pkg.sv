@@ -80,7 +80,23 @@ package crb_pkg;
   localparam int DPD_LAG_MIN = -2;
   localparam int DPD_LAG_MAX = 2;
 
+  // signal and index sources of a branch, u being the actuator input and u_A, u_B its two bands
+  typedef enum logic [1:0] {
+    DPD_SOURCE_U = 2'd0,
+    DPD_SOURCE_A = 2'd1,
+    DPD_SOURCE_B = 2'd2
+  } crb_dpd_source_e;
+
+  typedef enum logic [1:0] {
+    DPD_INDEX_U     = 2'd0,
+    DPD_INDEX_A     = 2'd1,
+    DPD_INDEX_B     = 2'd2,
+    DPD_INDEX_JOINT = 2'd3
+  } crb_dpd_index_e;
+
   typedef struct packed {
+    crb_dpd_source_e             source;
+    crb_dpd_index_e              index;
     logic [DPD_MEM_DELAY_W-1:0]  mem_delay;
     logic signed [DPD_LAG_W-1:0] lag;
   } crb_dpd_tap_t;
@@ -88,6 +104,34 @@ package crb_pkg;
   function automatic logic dpd_lag_in_range(logic signed [DPD_LAG_W-1:0] lag);
     return (lag >= DPD_LAG_W'(DPD_LAG_MIN)) && (lag <= DPD_LAG_W'(DPD_LAG_MAX));
   endfunction
+
+  function automatic logic dpd_source_valid(logic [1:0] source);
+    return source != 2'd3;
+  endfunction
+
+  // band split stream: u delayed, and its negative (A) and positive (B) halves with u_A + u_B = u
+  localparam int BAND_W = SAMPLE_W + 1;
+
+  typedef logic signed [BAND_W-1:0] crb_band_real_t;
+
+  typedef struct packed {
+    crb_band_real_t q;
+    crb_band_real_t i;
+  } crb_band_iq_t;
+
+  typedef crb_band_iq_t [LANES-1:0] crb_band_pair_t;
+
+  typedef struct packed {
+    logic           valid;
+    logic           sym;
+    logic           flip;
+    logic           dl;
+    crb_pair_t      sample;
+    crb_band_pair_t band_a;
+    crb_band_pair_t band_b;
+  } crb_split_stream_t;
+
+  localparam crb_split_stream_t SPLIT_STREAM_IDLE = '0;
 
   // output conditioner
   localparam int OC_INT_DELAY_W = 5;
