@@ -112,6 +112,7 @@ tables-check:
 	if $(PYTHON) dv/scripts/gen_solver_tables.py --out $(BUILD)/tables/crb_solver_table_pkg.sv \
 	  && cmp $(BUILD)/tables/crb_solver_table_pkg.sv rtl/adapt/solver/crb_solver_table_pkg.sv; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	if $(PYTHON) dv/scripts/gen_align_interp.py --check rtl/adapt/capture/crb_align_interp_pkg.sv; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	if $(PYTHON) dv/scripts/gen_band_coef.py --check rtl/dpd/crb_band_coef_pkg.sv; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
 	line="$$passed passed, $$failed failed"; echo "$$line"; \
 	[ -z "$(RESULT_FILE)" ] || echo "$$line" > "$(RESULT_FILE)"; \
 	[ $$failed -eq 0 ]

@@ -1,0 +1,180 @@
+#!/usr/bin/env python3
+"""Hilbert coefficients of the band splitter, as a SystemVerilog package."""
+
+import argparse
+import io
+import sys
+
+import numpy as np
+
+PAIRS = 11
+COEF_W = 16
+COEF_ONE = 1 << (COEF_W - 1)
+SAMPLE_MAX = (1 << 15) - 1
+SAMPLE_MIN = -(1 << 15)
+CENTER_SHIFT = 15
+ROUND_SHIFT = 16
+
+SAMPLE_RATE = 737.28e6
+GUARD = 34.32e6
+REJECTION_MIN = 60.0
+
+DESIGN_GRID = 20001
+CHECK_GRID = 400001
+REMEZ_ITERATIONS = 60
+
+
+def offsets():
+    return 2 * np.arange(PAIRS) + 1
+
+
+def design():
+    """Equiripple fit of 2 sum c_m sin(k w) to 1 over the band between the guard bands."""
+    edge = 2.0 * np.pi * GUARD / SAMPLE_RATE
+    # the response is symmetric about fs/4, so the band is fitted up to there
+    grid = np.linspace(edge, np.pi / 2.0, DESIGN_GRID)
+    basis = 2.0 * np.sin(np.outer(grid, offsets()))
+    signs = (-1.0) ** np.arange(PAIRS + 1)
+    reference = np.round(np.linspace(0, DESIGN_GRID - 1, PAIRS + 1)).astype(int)
+    for _ in range(REMEZ_ITERATIONS):
+        system = np.hstack([basis[reference], signs[:, None]])
+        solution = np.linalg.solve(system, np.ones(PAIRS + 1))
+        coef, level = solution[:PAIRS], abs(solution[PAIRS])
+        error = 1.0 - basis @ coef
+        extrema = [0]
+        extrema += [i for i in range(1, DESIGN_GRID - 1) if (error[i] - error[i - 1]) * (error[i + 1] - error[i]) <= 0]
+        extrema.append(DESIGN_GRID - 1)
+        alternating = []
+        for index in extrema:
+            if alternating and np.sign(error[index]) == np.sign(error[alternating[-1]]):
+                if abs(error[index]) > abs(error[alternating[-1]]):
+                    alternating[-1] = index
+            else:
+                alternating.append(index)
+        while len(alternating) > PAIRS + 1:
+            alternating.pop(0 if abs(error[alternating[0]]) < abs(error[alternating[-1]]) else -1)
+        if len(alternating) < PAIRS + 1:
+            raise ValueError("exchange lost its alternation")
+        if np.max(np.abs(error)) - level < 1e-9 * level:
+            return coef
+        reference = np.array(alternating)
+    raise ValueError("exchange did not converge")
+
+
+def quantize(coef):
+    scaled = coef * COEF_ONE
+    # a value this close to a rounding tie could round differently with another BLAS
+    closest = np.min(np.abs(scaled - np.floor(scaled) - 0.5))
+    if closest < 1e-6:
+        raise ValueError("a coefficient is too close to a rounding tie")
+    return [int(np.floor(value + 0.5)) for value in scaled]
+
+
+def split_extremes(coef):
+    """Largest and smallest u_A and u_B parts over every input, from the exact integer rule."""
+    pair_sum = sum(coef)
+    low = None
+    high = None
+    for center in (SAMPLE_MIN, SAMPLE_MAX):
+        for hilbert in (-pair_sum * (SAMPLE_MAX - SAMPLE_MIN), pair_sum * (SAMPLE_MAX - SAMPLE_MIN)):
+            total = (center << CENTER_SHIFT) + hilbert + (1 << CENTER_SHIFT)
+            band_b = total >> ROUND_SHIFT
+            band_a = center - band_b
+            for value in (band_a, band_b):
+                low = value if low is None else min(low, value)
+                high = value if high is None else max(high, value)
+    return low, high
+
+
+def total_bound(coef):
+    return (1 << 30) + (1 << CENTER_SHIFT) + sum(coef) * (SAMPLE_MAX - SAMPLE_MIN)
+
+
+def sum_width(coef):
+    bound = total_bound(coef)
+    width = 1
+    while not (-(1 << (width - 1)) <= -bound and bound <= (1 << (width - 1)) - 1):
+        width += 1
+    return width
+
+
+def check_bounds(coef):
+    if any(value <= 0 or value >= COEF_ONE for value in coef):
+        raise ValueError("coefficients must be positive 16-bit values")
+    margin = 0.5 + sum(coef) / COEF_ONE
+    if not margin < 2.0 - 2.0**-14:
+        raise ValueError(f"0.5 + sum(c) = {margin:.6f} does not fit Q2.15")
+    low, high = split_extremes(coef)
+    if low < -(1 << 16) or high > (1 << 16) - 1:
+        raise ValueError(f"u_A or u_B reaches {low} or {high}, outside 17 bits")
+    return margin
+
+
+def response(coef):
+    """Rejection of the other half and ripple of each wanted half, in dB, outside the guard bands."""
+    frequency = np.linspace(-SAMPLE_RATE / 2.0, SAMPLE_RATE / 2.0, CHECK_GRID)
+    omega = 2.0 * np.pi * frequency / SAMPLE_RATE
+    hilbert = 2.0 * np.sin(np.outer(omega, offsets())) @ (np.array(coef, dtype=float) / COEF_ONE)
+    gain_b = np.abs(1.0 + hilbert) / 2.0
+    gain_a = np.abs(1.0 - hilbert) / 2.0
+    band = (np.abs(frequency) >= GUARD) & (np.abs(frequency) <= SAMPLE_RATE / 2.0 - GUARD)
+    upper = band & (frequency > 0)
+    lower = band & (frequency < 0)
+    rejection_b = np.min(20.0 * np.log10(gain_b[upper] / gain_a[upper]))
+    rejection_a = np.min(20.0 * np.log10(gain_a[lower] / gain_b[lower]))
+    ripple_b = 20.0 * np.log10(np.max(gain_b[upper]) / np.min(gain_b[upper]))
+    ripple_a = 20.0 * np.log10(np.max(gain_a[lower]) / np.min(gain_a[lower]))
+    return min(rejection_a, rejection_b), ripple_a, ripple_b
+
+
+def emit_package(handle, coef):
+    handle.write("// generated by dv/scripts/gen_band_coef.py, do not edit\n")
+    handle.write("package crb_band_coef_pkg;\n\n")
+    handle.write(f"  localparam int BAND_PAIRS = {PAIRS};\n")
+    handle.write(f"  localparam int BAND_COEF_W = {COEF_W};\n\n")
+    handle.write("  // signed width of the split sum, centre sample and rounding term included\n")
+    handle.write(f"  localparam int BAND_SUM_W = {sum_width(coef)};\n\n")
+    handle.write("  // Hilbert coefficient c_m of offsets 2m + 1, Q1.15\n")
+    handle.write("  localparam logic signed [BAND_COEF_W-1:0] BAND_COEF[BAND_PAIRS] = '{\n")
+    for index, value in enumerate(coef):
+        tail = "," if index < PAIRS - 1 else ""
+        handle.write(f"      16'sd{value}{tail}\n")
+    handle.write("  };\n\n")
+    handle.write("endpackage\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--out", help="package file to write (default: standard output)")
+    parser.add_argument("--check", help="compare the package with this file and fail if they differ")
+    args = parser.parse_args()
+
+    coef = quantize(design())
+    margin = check_bounds(coef)
+    rejection, ripple_a, ripple_b = response(coef)
+    report = sys.stderr if not (args.out or args.check) else sys.stdout
+    print(f"coefficients {' '.join(str(value) for value in coef)}, 0.5 + sum(c) = {margin:.6f}", file=report)
+    print(f"rejection {rejection:.2f} dB outside the guard bands, ripple {ripple_a:.4f} dB (u_A) "
+          f"{ripple_b:.4f} dB (u_B)", file=report)
+    if rejection < REJECTION_MIN:
+        print(f"rejection under {REJECTION_MIN:.0f} dB", file=report)
+        sys.exit(1)
+
+    if args.check:
+        text = io.StringIO()
+        emit_package(text, coef)
+        with open(args.check, encoding="ascii") as handle:
+            if handle.read() != text.getvalue():
+                print(f"{args.check} differs from the generated coefficients")
+                sys.exit(1)
+        print(f"{args.check} matches the generated coefficients")
+        return
+    if args.out:
+        with open(args.out, "w", encoding="ascii") as handle:
+            emit_package(handle, coef)
+    else:
+        emit_package(sys.stdout, coef)
+
+
+if __name__ == "__main__":
+    main()
