@@ -1,0 +1,120 @@
+module crb_band_rail
+  import crb_pkg::*;
+  import crb_band_coef_pkg::*;
+  import crb_band_pkg::*;
+(
+    input  logic           i_clk,
+    input  crb_real_t      i_center,
+    input  crb_real_t      i_plus     [BAND_PAIRS],
+    input  crb_real_t      i_minus    [BAND_PAIRS],
+    input  logic           i_out_valid,
+    output crb_real_t      o_center,
+    output crb_band_real_t o_band_a,
+    output crb_band_real_t o_band_b
+);
+
+  localparam int LEAF_SLOTS = BAND_GROUPS * BAND_GROUP;
+  localparam int CENTER_DEPTH = BAND_RAIL_STAGES - 1;
+
+  typedef logic signed [BAND_DIFF_W-1:0] diff_t;
+  typedef logic signed [BAND_PRODUCT_W-1:0] product_t;
+  typedef logic signed [BAND_SUM_W-1:0] sum_t;
+
+  localparam sum_t ROUND_HALF = sum_t'(2 ** (BAND_ROUND_SHIFT - 1));
+
+  diff_t          diff_r       [    BAND_PAIRS];
+  product_t       product_r    [    BAND_PAIRS];
+  sum_t           leaf         [    LEAF_SLOTS];
+  sum_t           group_r      [   BAND_GROUPS];
+  sum_t           total;
+  sum_t           total_r;
+  sum_t           combined;
+  crb_real_t      center_r     [1:CENTER_DEPTH];
+  crb_band_real_t band_b_r;
+  crb_real_t      center_out_r;
+  crb_band_real_t band_a_out_r;
+  crb_band_real_t band_b_out_r;
+
+  if (BAND_GROUPS > BAND_GROUP) begin : g_tree_check
+    $error("crb_band_rail: the second tree stage sums at most %0d groups", BAND_GROUP);
+  end
+
+  // pre-add of each coefficient pair
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < BAND_PAIRS; m++) begin
+      diff_r[m] <= diff_t'(i_plus[m]) - diff_t'(i_minus[m]);
+    end
+  end
+
+  // multiply
+  always_ff @(posedge i_clk) begin
+    for (int m = 0; m < BAND_PAIRS; m++) begin
+      product_r[m] <= diff_r[m] * BAND_COEF[m];
+    end
+  end
+
+  // products, rounding term and zero padding
+  always_comb begin
+    for (int s = 0; s < LEAF_SLOTS; s++) begin
+      if (s < BAND_PAIRS) begin
+        leaf[s] = sum_t'(product_r[s]);
+      end else if (s == BAND_PAIRS) begin
+        leaf[s] = ROUND_HALF;
+      end else begin
+        leaf[s] = '0;
+      end
+    end
+  end
+
+  // two tree levels per stage
+  always_ff @(posedge i_clk) begin
+    for (int g = 0; g < BAND_GROUPS; g++) begin
+      group_r[g] <= (leaf[BAND_GROUP*g] + leaf[BAND_GROUP*g+1])
+                  + (leaf[BAND_GROUP*g+2] + leaf[BAND_GROUP*g+3]);
+    end
+  end
+
+  always_comb begin
+    total = '0;
+    for (int g = 0; g < BAND_GROUPS; g++) begin
+      total = total + group_r[g];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    total_r <= total;
+  end
+
+  // positive half, rounded half up
+  assign combined = (sum_t'(center_r[CENTER_DEPTH-1]) <<< BAND_CENTER_SHIFT) + total_r;
+
+  always_ff @(posedge i_clk) begin
+    band_b_r <= crb_band_real_t'(combined >>> BAND_ROUND_SHIFT);
+  end
+
+  // centre sample beside the sums
+  always_ff @(posedge i_clk) begin
+    center_r[1] <= i_center;
+    for (int s = 2; s <= CENTER_DEPTH; s++) begin
+      center_r[s] <= center_r[s-1];
+    end
+  end
+
+  // negative half as the remainder, zero outside valid beats
+  always_ff @(posedge i_clk) begin
+    if (i_out_valid) begin
+      center_out_r <= center_r[CENTER_DEPTH];
+      band_a_out_r <= crb_band_real_t'(center_r[CENTER_DEPTH]) - band_b_r;
+      band_b_out_r <= band_b_r;
+    end else begin
+      center_out_r <= '0;
+      band_a_out_r <= '0;
+      band_b_out_r <= '0;
+    end
+  end
+
+  assign o_center = center_out_r;
+  assign o_band_a = band_a_out_r;
+  assign o_band_b = band_b_out_r;
+
+endmodule
