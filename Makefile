@@ -51,6 +51,7 @@ include dv/model/model.mk
 include dv/macros/macros.mk
 include dv/unit/cfr/cfr.mk
 include dv/unit/dpd/dpd.mk
+include dv/unit/band/band.mk
 include dv/tb/tb.mk
 include dv/tb/stats.mk
 include dv/tb/adapt.mk
@@ -69,7 +70,7 @@ include dv/gls/gls.mk
 TEST_GROUPS := adapt-target adapt-target-seed2 adapt-target-wiener tb-throughput tb-smoke,stats-smoke \
   tb-test,stats-test,duc-spectrum tb-test-macros cfr-unit,cfr-target,cfr-bound accum-unit,solver-unit \
   accum-unit-macros,cfr-unit-macros,dpd-unit-macros,solver-unit-macros,ram-unit-macros \
-  duc-tables-check,tables-check,model-test,dpd-unit,oc-unit
+  duc-tables-check,tables-check,model-test,dpd-unit,oc-unit,band-unit
 comma := ,
 TEST_SUITES := $(subst $(comma), ,$(TEST_GROUPS))
 

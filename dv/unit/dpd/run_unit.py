@@ -36,7 +36,7 @@ def run_one(binary, name, seed):
         if len(words) < 2 or words[1].rstrip(":") != name:
             continue
         if words[0] == "PASS":
-            verdict = (True, "")
+            verdict = (True, line.split(" ", 2)[2] if len(words) > 2 else "")
         elif words[0] == "FAIL":
             verdict = (False, line.split(": ", 1)[-1])
     if verdict is None:
@@ -82,7 +82,7 @@ def main():
         failed += 1
     for name, ok, message in results:
         if ok:
-            print(f"PASS {name}")
+            print(f"PASS {name} {message}".rstrip())
             passed += 1
             if name in issues:
                 print(f"NOTE {name} passes but is listed as a known issue")
