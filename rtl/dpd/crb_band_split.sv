@@ -57,7 +57,7 @@ module crb_band_split
   assign o_valid = mark_r[LATENCY].valid;
   assign o_mark = mark_r[LATENCY].mark;
 
-  // sample history, newest beat first; invalid and flushed samples are zero
+  // sample history, newest beat first, with invalid and flushed samples as zero
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       for (int h = 0; h < HISTORY_BEATS; h++) begin
