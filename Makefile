@@ -119,7 +119,7 @@ tables-check:
 	[ $$failed -eq 0 ]
 
 # proofs, each suite writing one "N passed, N failed" line
-FORMAL_SUITES := formal-counter formal-dpd-bank formal-adapt-own formal-axi-mem
+FORMAL_SUITES := formal-counter formal-dpd-bank formal-adapt-own formal-axi-mem formal-band-split
 
 formal:
 	rm -rf $(RESULTS)/formal

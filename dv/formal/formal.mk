@@ -27,3 +27,10 @@ formal-adapt-own:
 formal-axi-mem:
 	TMPDIR=/tmp python3 dv/formal/run_formal.py --proof axi_mem --build $(FORMAL_BUILD)/axi_mem \
 	  $(if $(RESULT_FILE),--result-file $(RESULT_FILE))
+
+.PHONY: formal-band-split
+
+# band splitter halves adding up to the delayed sample at one and two lanes, k-induction, two mutants
+formal-band-split:
+	TMPDIR=/tmp python3 dv/formal/run_formal.py --proof band_split --build $(FORMAL_BUILD)/band_split \
+	  --jobs $(or $(JOBS),2) $(if $(RESULT_FILE),--result-file $(RESULT_FILE))

@@ -42,6 +42,14 @@ AXI_SOURCES = [
     "rtl/ctrl/crb_axi_mem.sv",
 ]
 
+BAND_SOURCES = [
+    "rtl/pkg/crb_pkg.sv",
+    "rtl/dpd/crb_band_coef_pkg.sv",
+    "rtl/dpd/crb_band_pkg.sv",
+    "rtl/dpd/crb_band_rail.sv",
+    "rtl/dpd/crb_band_split.sv",
+]
+
 # each proof: sby tasks that must pass, deliberate test bugs that must make a task fail, and the
 # simulation twin; a mutant is (rtl file, old text, new text, task)
 PROOFS = {
@@ -103,6 +111,25 @@ PROOFS = {
                                   "dv/formal/adapt_own/crb_lut_synth_props_tb.sv"],
                                "crb_lut_synth_props_tb"),
         },
+    },
+    "band_split": {
+        "sby": "band_split.sby",
+        "tasks": ["two_prove", "one_prove", "two_cover"],
+        "mutants": {
+            "mutant_remainder_of_next_sample": (
+                "rtl/dpd/crb_band_rail.sv",
+                "band_a_out_r <= crb_band_real_t'(center_r[CENTER_DEPTH]) - band_b_r;",
+                "band_a_out_r <= crb_band_real_t'(center_r[CENTER_DEPTH-1]) - band_b_r;",
+                "two_prove"),
+            "mutant_round_shift_short": (
+                "rtl/dpd/crb_band_rail.sv",
+                "band_b_r <= crb_band_real_t'(combined >>> BAND_ROUND_SHIFT);",
+                "band_b_r <= crb_band_real_t'(combined >>> (BAND_ROUND_SHIFT - 1));",
+                "two_prove"),
+        },
+        "sim": BAND_SOURCES + ["dv/formal/band_split/crb_band_split_props.sv",
+                               "dv/formal/band_split/crb_band_split_props_tb.sv"],
+        "sim_top": "crb_band_split_props_tb",
     },
     "axi_mem": {
         "sby": "axi_mem.sby",
