@@ -22,6 +22,21 @@ struct Beat {
   Iq sample[2];
 };
 
+// one part of a band sample, 17-bit signed (Q2.15)
+struct BandIq {
+  int32_t i = 0;
+  int32_t q = 0;
+  bool operator==(const BandIq &o) const { return i == o.i && q == o.q; }
+  bool operator!=(const BandIq &o) const { return !(*this == o); }
+};
+
+// band split stream: u in beat, its negative half u_A and positive half u_B
+struct SplitBeat {
+  Beat beat;
+  BandIq band_a[2];
+  BandIq band_b[2];
+};
+
 // fixed pipeline delay of whole beats
 class BeatDelay {
 public:
@@ -101,10 +116,16 @@ struct CfrConfig {
   int window = 0;
 };
 
+// source: 0 u, 1 u_A, 2 u_B; index: 0 |u|, 1 |u_A|, 2 |u_B|, 3 joint
 struct DpdTap {
   int mem_delay = 0;
   int lag = 0;
-  bool operator==(const DpdTap &o) const { return mem_delay == o.mem_delay && lag == o.lag; }
+  int source = 0;
+  int index = 0;
+  bool operator==(const DpdTap &o) const {
+    return mem_delay == o.mem_delay && lag == o.lag && source == o.source && index == o.index;
+  }
+  bool operator!=(const DpdTap &o) const { return !(*this == o); }
 };
 
 struct OcConfig {
