@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <stdexcept>
 
 namespace crb {
 
@@ -41,7 +42,7 @@ void DpdActuatorModel::reset() {
   done_ = false;
   tap_active_.fill(DpdTap{});
   pipe_.assign(LATENCY, Slot{});
-  history_.fill(Iq{});
+  for (auto &line : history_) line.fill(BandIq{});
   events_ = Events{};
 }
 
@@ -52,7 +53,10 @@ void DpdActuatorModel::set_engine_write(bool valid, int entry, const uint32_t *d
     for (int b = 0; b < NUM_BRANCHES_MAX; b++) engine_data_[b] = data[b];
 }
 
+// The registers refuse source 3, so it never reaches the unit and has no defined output.
 void DpdActuatorModel::set_tap(int branch, const DpdTap &tap) {
+  if (tap.source < 0 || tap.source > 2 || tap.index < 0 || tap.index > 3)
+    throw std::invalid_argument("DpdActuatorModel: branch source or index out of range");
   if (branch >= 0 && branch < NUM_BRANCHES_MAX) tap_shadow_[branch] = tap;
 }
 
@@ -60,11 +64,18 @@ uint32_t DpdActuatorModel::lut_word(int bank, int branch, int entry) const {
   return lut_[bank & 1][branch * LUT_ENTRIES + entry];
 }
 
-int DpdActuatorModel::magnitude_index(const Iq &sample) {
-  const uint32_t power = uint32_t(int32_t(sample.i) * sample.i) + uint32_t(int32_t(sample.q) * sample.q);
-  if (power >= (1u << 30)) return LUT_ENTRIES - 1;
-  return int(isqrt(power >> 14));
+uint64_t DpdActuatorModel::power(const BandIq &sample) {
+  return uint64_t(int64_t(sample.i) * sample.i) + uint64_t(int64_t(sample.q) * sample.q);
 }
+
+int DpdActuatorModel::power_index(uint64_t power) {
+  if (power >= (uint64_t(1) << 30)) return LUT_ENTRIES - 1;
+  return int(isqrt(uint32_t(power >> 14)));
+}
+
+int DpdActuatorModel::magnitude_index(const BandIq &sample) { return power_index(power(sample)); }
+
+int DpdActuatorModel::magnitude_index(const Iq &sample) { return magnitude_index(BandIq{sample.i, sample.q}); }
 
 MemRsp DpdActuatorModel::mem_access(const MemReq &req) {
   MemRsp rsp;
@@ -96,22 +107,29 @@ void DpdActuatorModel::compute(Slot &slot) const {
     slot.beat.sample[1] = Iq{};
     return;
   }
+  const Window &u = slot.window[0];
   if (slot.bypass) {
-    slot.beat.sample[0] = slot.window[7];
-    slot.beat.sample[1] = slot.window[8];
+    slot.beat.sample[0] = Iq{int16_t(u[7].i), int16_t(u[7].q)};
+    slot.beat.sample[1] = Iq{int16_t(u[8].i), int16_t(u[8].q)};
     return;
   }
 
   const int bank = bank_ ? 1 : 0;
   for (int lane = 0; lane < 2; lane++) {
-    // u[n - d] of this lane is window[7 + lane - d]
+    // x[n - d] of this lane is window[7 + lane - d]
     int64_t sum_i = 0;
     int64_t sum_q = 0;
     for (int b = 0; b < num_branches_; b++) {
       const DpdTap &tap = tap_active_[b];
-      const Iq data = slot.window[7 + lane - 2 - tap.mem_delay];
-      const Iq index_sample = slot.window[7 + lane - 2 - tap.mem_delay - tap.lag];
-      const Iq gain = unpack_iq(lut_[bank][b * LUT_ENTRIES + magnitude_index(index_sample)]);
+      const int data_at = 7 + lane - 2 - tap.mem_delay;
+      const int index_at = data_at - tap.lag;
+      const BandIq &data = slot.window[tap.source][data_at];
+      int entry = 0;
+      if (tap.index == 3)
+        entry = power_index(power(slot.window[1][index_at]) + power(slot.window[2][index_at]));
+      else
+        entry = magnitude_index(slot.window[tap.index][index_at]);
+      const Iq gain = unpack_iq(lut_[bank][b * LUT_ENTRIES + entry]);
       sum_i += int64_t(data.i) * gain.i - int64_t(data.q) * gain.q;
       sum_q += int64_t(data.i) * gain.q + int64_t(data.q) * gain.i;
     }
@@ -124,6 +142,12 @@ void DpdActuatorModel::compute(Slot &slot) const {
 }
 
 Beat DpdActuatorModel::step(const Beat &in) {
+  SplitBeat split;
+  split.beat = in;
+  return step(split);
+}
+
+Beat DpdActuatorModel::step(const SplitBeat &in) {
   // outputs during this clock
   const Slot out = pipe_.front();
   pipe_.pop_front();
@@ -160,13 +184,19 @@ Beat DpdActuatorModel::step(const Beat &in) {
 
   // entry of the new beat with the history it sees
   Slot entry;
-  entry.beat = in;
+  entry.beat = in.beat;
   entry.bypass = bypass_;
-  const Iq zero{};
-  for (int k = 0; k < 7; k++) entry.window[k] = history_[k];
-  entry.window[7] = in.valid ? in.sample[0] : zero;
-  entry.window[8] = in.valid ? in.sample[1] : zero;
-  for (int k = 0; k < 7; k++) history_[k] = entry.window[k + 2];
+  for (int lane = 0; lane < 2; lane++) {
+    const Iq &sample = in.beat.sample[lane];
+    const bool valid = in.beat.valid;
+    entry.window[0][7 + lane] = valid ? BandIq{sample.i, sample.q} : BandIq{};
+    entry.window[1][7 + lane] = valid ? in.band_a[lane] : BandIq{};
+    entry.window[2][7 + lane] = valid ? in.band_b[lane] : BandIq{};
+  }
+  for (int source = 0; source < 3; source++) {
+    for (int k = 0; k < 7; k++) entry.window[source][k] = history_[source][k];
+    for (int k = 0; k < 7; k++) history_[source][k] = entry.window[source][k + 2];
+  }
   pipe_.push_back(entry);
 
   // An engine write lands in the next clock, in the bank that is shadow then. It is
@@ -180,7 +210,7 @@ Beat DpdActuatorModel::step(const Beat &in) {
 
   if (flush_) {
     for (auto &slot : pipe_) slot = Slot{};
-    history_.fill(Iq{});
+    for (auto &line : history_) line.fill(BandIq{});
   }
   return out.beat;
 }
@@ -195,17 +225,43 @@ void DpdActuatorFloatModel::set_lut_word(int branch, int entry, uint32_t word) {
   lut_[branch][entry] = Complex(gain.i / 16384.0, gain.q / 16384.0);
 }
 
-DpdActuatorFloatModel::Complex DpdActuatorFloatModel::step(Complex in) {
-  for (int k = int(history_.size()) - 1; k >= 1; k--) history_[k] = history_[k - 1];
-  history_[0] = in;
+void DpdActuatorFloatModel::set_tap(int branch, const DpdTap &tap) {
+  if (tap.source < 0 || tap.source > 2 || tap.index < 0 || tap.index > 3)
+    throw std::invalid_argument("DpdActuatorFloatModel: branch source or index out of range");
+  tap_[size_t(branch)] = tap;
+}
+
+void DpdActuatorFloatModel::clear() {
+  for (auto &line : history_) line.fill(Complex(0, 0));
+}
+
+int DpdActuatorFloatModel::index(double magnitude) {
+  return std::min(LUT_ENTRIES - 1, int(std::floor(magnitude * 256.0)));
+}
+
+DpdActuatorFloatModel::Complex DpdActuatorFloatModel::step(Complex in, Complex band_a, Complex band_b) {
+  const Complex inputs[3] = {in, band_a, band_b};
+  for (int source = 0; source < 3; source++) {
+    auto &line = history_[source];
+    for (int k = int(line.size()) - 1; k >= 1; k--) line[size_t(k)] = line[size_t(k - 1)];
+    line[0] = inputs[source];
+  }
   if (bypass_) return in;
 
   Complex sum(0, 0);
   for (int b = 0; b < num_branches_; b++) {
-    const Complex data = history_[2 + tap_[b].mem_delay];
-    const Complex index_sample = history_[2 + tap_[b].mem_delay + tap_[b].lag];
-    const int index = std::min(LUT_ENTRIES - 1, int(std::floor(std::abs(index_sample) * 256.0)));
-    sum += data * lut_[b][index];
+    const DpdTap &tap = tap_[size_t(b)];
+    const size_t data_at = size_t(2 + tap.mem_delay);
+    const size_t index_at = size_t(2 + tap.mem_delay + tap.lag);
+    // the sum of squares is exact for 17-bit parts, so the bin matches the integer square root
+    auto square = [](Complex x) { return x.real() * x.real() + x.imag() * x.imag(); };
+    double power = 0.0;
+    if (tap.index == 3)
+      power = square(history_[1][index_at]) + square(history_[2][index_at]);
+    else
+      power = square(history_[tap.index][index_at]);
+    const double magnitude = std::sqrt(power);
+    sum += history_[tap.source][data_at] * lut_[size_t(b)][size_t(index(magnitude))];
   }
   return sum;
 }

@@ -43,6 +43,8 @@ public:
   void set_engine_write(bool valid, int entry, const uint32_t *data);
 
   MemRsp mem_access(const MemReq &req);
+  Beat step(const SplitBeat &in);
+  // a stream without bands, u_A and u_B being zero
   Beat step(const Beat &in);
   const Events &events() const { return events_; }
 
@@ -55,14 +57,17 @@ public:
   int access_bank() const { return decided_ ? int(bank_) : int(!bank_); }
   uint32_t lut_word(int bank, int branch, int entry) const;
   static int magnitude_index(const Iq &sample);
+  static int magnitude_index(const BandIq &sample);
+  static int power_index(uint64_t power);
+  static uint64_t power(const BandIq &sample);
 
 private:
-  // u[2k - 7] to u[2k + 1] around beat k
-  using Window = std::array<Iq, 9>;
+  // u[2k - 7] to u[2k + 1] around beat k, for each source
+  using Window = std::array<BandIq, 9>;
 
   struct Slot {
     Beat beat;
-    Window window{};
+    Window window[3]{};
     bool bypass = false;
     int sat = 0;
   };
@@ -89,12 +94,12 @@ private:
 
   // beats that entered LATENCY clocks ago up to the last clock, oldest first
   std::deque<Slot> pipe_;
-  std::array<Iq, 7> history_{};
+  std::array<BandIq, 7> history_[3]{};
 
   Events events_;
 };
 
-// double-precision twin: the same branch structure and table index, with no
+// double-precision twin: the same branch structure, sources and table index, with no
 // rounding or saturation of the output
 class DpdActuatorFloatModel {
 public:
@@ -104,20 +109,23 @@ public:
   explicit DpdActuatorFloatModel(int num_branches = NUM_BRANCHES_MAX);
 
   void set_bypass(bool bypass) { bypass_ = bypass; }
-  void set_tap(int branch, const DpdTap &tap) { tap_[branch] = tap; }
+  void set_tap(int branch, const DpdTap &tap);
   void set_lut(int branch, int entry, Complex gain) { lut_[branch][entry] = gain; }
   void set_lut_word(int branch, int entry, uint32_t word);
-  void clear() { history_.fill(Complex(0, 0)); }
+  void clear();
 
-  // one input sample u[n] in, y[n] out; bypass returns u[n]
-  Complex step(Complex in);
+  // one input sample u[n] with its bands in, y[n] out; bypass returns u[n]
+  Complex step(Complex in, Complex band_a, Complex band_b);
+  Complex step(Complex in) { return step(in, Complex(0, 0), Complex(0, 0)); }
+
+  static int index(double magnitude);
 
 private:
   int num_branches_;
   bool bypass_ = false;
   std::array<DpdTap, NUM_BRANCHES_MAX> tap_{};
   std::vector<std::array<Complex, LUT_ENTRIES>> lut_;
-  std::array<Complex, 8> history_{};
+  std::array<Complex, 8> history_[3]{};
 };
 
 }  // namespace crb
