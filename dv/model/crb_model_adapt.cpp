@@ -95,12 +95,6 @@ uint32_t merge(uint32_t current, uint32_t data, uint32_t mask) { return (current
 
 uint32_t solver_image(uint32_t bits) { return ((bits >> 23) & 0xffu) == 0 ? 0u : bits; }
 
-int sign_extend(uint32_t value, int bits) {
-  const uint32_t sign = 1u << (bits - 1);
-  value &= (1u << bits) - 1;
-  return int(value ^ sign) - int(sign);
-}
-
 }  // namespace
 
 static std::vector<FitPair> aligned_samples(const std::vector<Iq> &x, const std::vector<Iq> &y, int lag, int frac);
@@ -409,9 +403,7 @@ FitConfig AdaptEngineModel::fit_config() const {
     cfg.basis[size_t(j)].power = int((word >> 4) & 7u);
   }
   for (int b = 0; b < NUM_BRANCHES_MAX; b++) {
-    const uint32_t word = b < sizes_.branches ? regs_.tap[b] : 0u;
-    cfg.tap[size_t(b)].mem_delay = int(word & 3u);
-    cfg.tap[size_t(b)].lag = sign_extend(word >> 4, 3);
+    cfg.tap[size_t(b)] = decode_tap(b < sizes_.branches ? regs_.tap[b] : 0u);
   }
   return cfg;
 }
@@ -548,7 +540,7 @@ ApbRsp AdaptEngineModel::reg_access(int block, const ApbReq &req) {
       mask = 0x17fu;
     } else if (offset >= 0x080 && offset < 0x080 + 4 * sizes_.branches) {
       value = regs_.tap[(offset - 0x080) / 4];
-      mask = 0x73u;
+      mask = TAP_WRITE_MASK;
     } else if (offset >= 0x100 && offset < 0x100 + 8 * BASIS_MAX) {
       const SComplex &c = store_[size_t((offset - 0x100) / 8)];
       value = sfloat_to_bits((offset & 4u) ? c.im : c.re);
@@ -581,10 +573,7 @@ ApbRsp AdaptEngineModel::reg_access(int block, const ApbReq &req) {
     }
   } else {
     if (offset < 0x060 && int(merged & 0xfu) >= sizes_.branches) refused = true;
-    if (offset >= 0x080 && offset < 0x0c0) {
-      const int lag = sign_extend(merged >> 4, 3);
-      if (lag < -2 || lag > 2) refused = true;
-    }
+    if (offset >= 0x080 && offset < 0x0c0 && tap_refused(merged)) refused = true;
   }
   rsp.slverr = refused;
   if (!refused) {
@@ -601,7 +590,7 @@ void AdaptEngineModel::write_register(int block, uint16_t offset, uint32_t data,
   auto set = [&](uint32_t &reg, uint32_t mask) { reg = merge(reg, data, mask & byte_mask); };
   if (block == 1) {
     if (offset < 0x060) set(regs_.basis[offset / 4], 0x17fu);
-    else if (offset >= 0x080 && offset < 0x0c0) set(regs_.tap[(offset - 0x080) / 4], 0x73u);
+    else if (offset >= 0x080 && offset < 0x0c0) set(regs_.tap[(offset - 0x080) / 4], TAP_WRITE_MASK);
     return;
   }
   switch (offset) {

@@ -2,6 +2,7 @@
 
 #include <type_traits>
 
+#include "crb_model_band.h"
 #include "crb_model_duc.h"
 
 #if __has_include("crb_model_cfr.h") && __has_include("crb_model_cfr.cpp")
@@ -125,7 +126,7 @@ public:
   bool swap_done_next() const { return false; }
   void set_flush(bool flush) { unit_.set_flush(flush); }
   MemRsp mem_access(const MemReq &req) { return unit_.mem_access(req); }
-  Beat step(const Beat &in) { return unit_.step(in, bypass_, allow); }
+  Beat step(const SplitBeat &in) { return unit_.step(in.beat, bypass_, allow); }
   const Events &events() const { return events_; }
   bool allow = false;
 
@@ -201,6 +202,7 @@ void allow_stand_in(Unit &, bool, std::true_type) {}
 struct ChainUnits {
   DucModel duc;
   std::vector<CfrStageModel> cfr;
+  BandSplitModel split;
   DpdActuatorModel dpd;
   OutCondModel oc;
   DacPortModel dac;
@@ -233,6 +235,7 @@ void ChainModel::reset() {
   ChainUnits &u = *units_;
   u.duc.reset();
   for (auto &stage : u.cfr) stage.reset();
+  u.split.reset();
   u.dpd.reset();
   u.oc.reset();
   u.dac.set_reset(true);
@@ -246,7 +249,8 @@ void ChainModel::reset() {
 int ChainModel::back_end_latency() const {
   int latency = 0;
   for (const auto &stage : units_->cfr) latency += stage.latency();
-  return latency + units_->dpd.latency() + units_->oc.latency() + units_->dac.latency();
+  return latency + units_->split.latency() + units_->dpd.latency() + units_->oc.latency() +
+         units_->dac.latency();
 }
 
 std::vector<std::string> ChainModel::stand_ins() const {
@@ -301,6 +305,8 @@ void ChainModel::apply_control(const ChainControl &control) {
 
   // A swap takes the branch delays of the side that requested it, so the ownership level is
   // recorded with every request that makes a swap pending.
+  u.split.set_flush(control.flush);
+
   const bool request = control.swap_req || control.engine_swap_req;
   if (request && !control.swap_withdraw && !u.dpd.swap_pending()) u.engine_swap = control.lut_own;
   u.dpd.set_flush(control.flush);
@@ -364,8 +370,10 @@ void ChainModel::step(const ChainControl &control, const ChainInputs &in) {
     if (s == num_stages_ - 1) st.plan_done = ev.plan_done;
   }
 
-  // predistortion
-  beat = u.dpd.step(beat);
+  // band split and predistortion
+  const SplitBeat split = u.split.step(beat);
+  ports.dpd_in = split.beat;
+  beat = u.dpd.step(split);
   ports.dpd_out = beat;
   const auto &dpd_events = u.dpd.events();
   st.dpd_sat = dpd_events.sat;

@@ -32,6 +32,8 @@ struct ChainPorts {
 
   Beat duc_out;
   Beat cfr_out[NUM_STAGES_MAX];
+  // actuator input u, the band splitter's delayed copy of the last CFR stage output
+  Beat dpd_in;
   Beat dpd_out;
   Beat oc_out;
 };

@@ -28,6 +28,25 @@ int sign_extend(uint32_t value, int bits) {
 
 }  // namespace
 
+DpdTap decode_tap(uint32_t word) {
+  DpdTap tap;
+  tap.mem_delay = int((word >> TAP_MEM_SHIFT) & 0x3u);
+  tap.lag = sign_extend(word >> TAP_LAG_SHIFT, 3);
+  tap.source = int((word >> TAP_SOURCE_SHIFT) & 0x3u);
+  tap.index = int((word >> TAP_INDEX_SHIFT) & 0x3u);
+  return tap;
+}
+
+uint32_t encode_tap(const DpdTap &tap) {
+  return (uint32_t(tap.mem_delay) & 0x3u) << TAP_MEM_SHIFT | (uint32_t(tap.lag) & 0x7u) << TAP_LAG_SHIFT |
+         (uint32_t(tap.source) & 0x3u) << TAP_SOURCE_SHIFT | (uint32_t(tap.index) & 0x3u) << TAP_INDEX_SHIFT;
+}
+
+bool tap_refused(uint32_t word) {
+  const DpdTap tap = decode_tap(word);
+  return tap.lag < -2 || tap.lag > 2 || tap.source == 3;
+}
+
 RegModel::RegModel(const Sizes &sizes) : sizes_(sizes), chains_(sizes.chains) { reset(); }
 
 // register map decode
@@ -166,9 +185,7 @@ uint32_t RegModel::write_mask(const Target &t) const {
     case Kind::CAR_PHASE: return 0xffffffffu;
     case Kind::CFR_THRESH: return CRB_CFR_THRESH_MASK;
     case Kind::CFR_CTRL: return CRB_CFR_CTRL_WINDOW_MASK | CRB_CFR_CTRL_BYPASS;
-    case Kind::DPD_TAP:
-      return (CRB_DPD_TAP_MEM_MASK << CRB_DPD_TAP_MEM_SHIFT) |
-             (CRB_DPD_TAP_LAG_MASK << CRB_DPD_TAP_LAG_SHIFT);
+    case Kind::DPD_TAP: return TAP_WRITE_MASK;
     case Kind::OC_DELAY:
       return (CRB_OC_DELAY_INT_MASK << CRB_OC_DELAY_INT_SHIFT) |
              (CRB_OC_DELAY_FRAC_MASK << CRB_OC_DELAY_FRAC_SHIFT);
@@ -250,9 +267,7 @@ void RegModel::update_control(int chain) {
   ctl.dpd_bypass = word(CRB_CH_CTRL) & CRB_CH_CTRL_DPD_BYPASS;
   for (int b = 0; b < NUM_BRANCHES_MAX; b++) {
     if (b >= sizes_.branches) continue;
-    const uint32_t tap = word(CRB_CH_DPD_TAP(b));
-    ctl.dpd_tap[b].mem_delay = int((tap >> CRB_DPD_TAP_MEM_SHIFT) & CRB_DPD_TAP_MEM_MASK);
-    ctl.dpd_tap[b].lag = sign_extend(tap >> CRB_DPD_TAP_LAG_SHIFT, 3);
+    ctl.dpd_tap[b] = decode_tap(word(CRB_CH_DPD_TAP(b)));
   }
   const uint32_t delay = word(CRB_CH_OC_DELAY);
   ctl.oc.int_delay = int((delay >> CRB_OC_DELAY_INT_SHIFT) & CRB_OC_DELAY_INT_MASK);
@@ -323,11 +338,7 @@ uint32_t RegModel::read(const Target &t, uint32_t *rmask) const {
     case Kind::CH_IRQ_ENABLE: return ch.irq_enable;
     case Kind::CH_PLAN_ARM:
     case Kind::CH_SWAP: return 0;
-    case Kind::DPD_TAP_ACTIVE: {
-      const DpdTap &tap = ch.seen.tap_active[t.index];
-      return (uint32_t(tap.mem_delay) & CRB_DPD_TAP_MEM_MASK) << CRB_DPD_TAP_MEM_SHIFT |
-             (uint32_t(tap.lag) & CRB_DPD_TAP_LAG_MASK) << CRB_DPD_TAP_LAG_SHIFT;
-    }
+    case Kind::DPD_TAP_ACTIVE: return encode_tap(ch.seen.tap_active[t.index]);
     case Kind::CNT_UNDERFLOW: return ch.cnt_underflow[t.index];
     case Kind::CNT_COMB_SAT: return ch.cnt_comb_sat;
     case Kind::CNT_DPD_SAT: return ch.cnt_dpd_sat;
@@ -365,10 +376,7 @@ bool RegModel::out_of_range(const Target &t, uint32_t merged) const {
       const uint32_t window = merged & CRB_CFR_CTRL_WINDOW_MASK;
       return window < 2 || window > 16;
     }
-    case Kind::DPD_TAP: {
-      const int lag = sign_extend(merged >> CRB_DPD_TAP_LAG_SHIFT, 3);
-      return lag < -2 || lag > 2;
-    }
+    case Kind::DPD_TAP: return tap_refused(merged);
     case Kind::OC_RAMP: return (merged & CRB_OC_RAMP_LOG2_MASK) > 10;
     default: return false;
   }

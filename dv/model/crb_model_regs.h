@@ -11,6 +11,19 @@ namespace crb {
 
 constexpr int DROP_LOG_DEPTH = 16;
 
+// branch word of CRB_CH_DPD_TAP, its active copy and CRB_ADAPT_TAP
+constexpr uint32_t TAP_MEM_SHIFT = 0;
+constexpr uint32_t TAP_LAG_SHIFT = 4;
+constexpr uint32_t TAP_SOURCE_SHIFT = 8;
+constexpr uint32_t TAP_INDEX_SHIFT = 12;
+constexpr uint32_t TAP_WRITE_MASK = 0x3u << TAP_MEM_SHIFT | 0x7u << TAP_LAG_SHIFT | 0x3u << TAP_SOURCE_SHIFT |
+                                    0x3u << TAP_INDEX_SHIFT;
+
+DpdTap decode_tap(uint32_t word);
+uint32_t encode_tap(const DpdTap &tap);
+// a LAG of 3, -3 or -4 and a SOURCE of 3 are refused
+bool tap_refused(uint32_t word);
+
 struct Sizes {
   int chains = NUM_CHAINS_MAX;
   int carriers = NUM_CARRIERS_MAX;

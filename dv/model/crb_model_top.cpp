@@ -152,7 +152,7 @@ DfeOutputs DfeModel::step(const DfeInputs &in) {
   for (size_t c = 0; c < chains_.size(); ++c) {
     const ChainPorts &ports = chains_[c].ports();
     monitor.cfr_in[c] = ports.duc_out;
-    monitor.dpd_in[c] = ports.cfr_out[sizes_.stages - 1];
+    monitor.dpd_in[c] = ports.dpd_in;
     monitor.dpd_out[c] = ports.dpd_out;
     monitor.chain_flush[c] = regs_.control(int(c)).flush;
     for (int s = 0; s < sizes_.stages; ++s) {

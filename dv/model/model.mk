@@ -14,6 +14,7 @@ $(MODEL_BUILD)/test_model: $(MODEL_DIR)/test_model.cpp $(MODEL_SRCS) $(MODEL_HDR
 
 model-test: $(MODEL_BUILD)/test_model
 	$(MODEL_BUILD)/test_model --work $(MODEL_BUILD) --spectrum dv/scripts/duc_spectrum.py \
+	  --band-package rtl/dpd/crb_band_coef_pkg.sv \
 	  $(if $(RESULT_FILE),--result $(RESULT_FILE))
 
 # upconverter spectrum of the RTL's DAC output, one tone carrier

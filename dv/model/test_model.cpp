@@ -1,15 +1,23 @@
+#include <algorithm>
+#include <cctype>
 #include <cmath>
 #include <cstdarg>
 #include <complex>
 #include <cstdio>
 #include <cstdlib>
+#include <deque>
 #include <fstream>
 #include <functional>
+#include <iterator>
 #include <random>
+#include <stdexcept>
 #include <string>
 #include <vector>
 
+#include "../../sw/crb_dfe_regs.h"
 #include "crb_duc_tables.h"
+#include "crb_model_band.h"
+#include "crb_model_dpd.h"
 #include "crb_model_duc.h"
 #include "crb_model_rf.h"
 #include "crb_format.h"
@@ -1080,7 +1088,7 @@ void test_adapt_loop() {
 
     // PA output against the DPD input over 8,192 clocks from 4,000 clocks after each swap
     for (int lane = 0; lane < 2; ++lane) {
-      dpd_in.push_back(to_complex(model.chain(0).ports().cfr_out[sizes.stages - 1].sample[lane]));
+      dpd_in.push_back(to_complex(model.chain(0).ports().dpd_in.sample[lane]));
       pa_out.push_back(front.pa_out(0, lane));
     }
     if (int(model.engine().iterations_done()) > iterations) {
@@ -1122,6 +1130,566 @@ void test_adapt_loop() {
         "NMSE dB before and after each swap: " + figures);
 }
 
+
+// band splitter and two-band actuator
+
+std::string band_package;
+
+// integers of the BAND_COEF table in the generated package, empty when it cannot be read
+std::vector<int64_t> package_coefficients(const std::string &path, std::string *why) {
+  std::ifstream file(path);
+  if (!file) {
+    *why = "cannot open " + path;
+    return {};
+  }
+  const std::string text((std::istreambuf_iterator<char>(file)), std::istreambuf_iterator<char>());
+  const size_t name = text.find("BAND_COEF[");
+  const size_t open = name == std::string::npos ? name : text.find("'{", name);
+  const size_t close = open == std::string::npos ? open : text.find('}', open);
+  if (close == std::string::npos) {
+    *why = "no BAND_COEF table in " + path;
+    return {};
+  }
+
+  // each entry is a decimal literal, sized or not, with an optional sign
+  std::vector<int64_t> values;
+  std::string body = text.substr(open + 2, close - open - 2);
+  size_t start = 0;
+  while (start <= body.size()) {
+    size_t end = body.find(',', start);
+    if (end == std::string::npos) end = body.size();
+    std::string token;
+    for (char ch : body.substr(start, end - start))
+      if (!std::isspace(static_cast<unsigned char>(ch))) token += ch;
+    start = end + 1;
+    bool negative = false;
+    if (!token.empty() && token[0] == '-') {
+      negative = true;
+      token.erase(0, 1);
+    }
+    const size_t tick = token.find('\'');
+    if (tick != std::string::npos) {
+      std::string base = token.substr(tick + 1);
+      if (!base.empty() && (base[0] == 's' || base[0] == 'S')) base.erase(0, 1);
+      if (base.empty() || (base[0] != 'd' && base[0] != 'D')) {
+        *why = "entry not decimal: " + token;
+        return {};
+      }
+      token = base.substr(1);
+    }
+    if (token.empty() || token.find_first_not_of("0123456789_") != std::string::npos) {
+      *why = "unparsed entry '" + token + "'";
+      return {};
+    }
+    int64_t value = 0;
+    for (char ch : token)
+      if (ch != '_') value = value * 10 + (ch - '0');
+    values.push_back(negative ? -value : value);
+  }
+  return values;
+}
+
+void test_band_table() {
+  std::string why;
+  const std::vector<int64_t> package = package_coefficients(band_package, &why);
+  bool equal = package.size() == BAND_COEF.size();
+  std::string listed;
+  for (size_t m = 0; m < package.size(); m++) {
+    listed += format("%lld ", static_cast<long long>(package[m]));
+    if (m < BAND_COEF.size() && package[m] != BAND_COEF[m]) equal = false;
+  }
+  check(!package.empty() && equal, "band: model coefficients equal the generated package",
+        package.empty() ? why : format("%zu entries: ", package.size()) + listed);
+
+  int64_t sum = 0;
+  for (int32_t c : BAND_COEF) sum += c;
+  const double peak = 0.5 + sum / 32768.0;
+  check(peak < 2.0 - 1.0 / 16384.0, "band: no band part can leave 17 bits",
+        format("0.5 + sum c = %.5f", peak));
+}
+
+// guard bands of 34.32 MHz at 0 and fs/2, fs = 737.28 MHz
+constexpr double BAND_GUARD = 34.32 / 737.28;
+
+void test_band_response() {
+  double worst = 0.0, worst_f = 0.0, ripple = 0.0;
+  const int points = 20000;
+  for (int k = 0; k <= points; k++) {
+    const double f = BAND_GUARD + (0.5 - 2 * BAND_GUARD) * k / points;
+    const double wanted = BandSplitFloatModel::gain_b(f);
+    const double other = BandSplitFloatModel::gain_a(f);
+    const double leak = std::abs(other) / std::abs(wanted);
+    if (leak > worst) {
+      worst = leak;
+      worst_f = f;
+    }
+    ripple = std::max(ripple, std::abs(20.0 * std::log10(std::abs(wanted))));
+    // the negative half mirrors the positive one
+    const double mirror = std::abs(BandSplitFloatModel::gain_b(-f)) / std::abs(BandSplitFloatModel::gain_a(-f));
+    worst = std::max(worst, mirror);
+  }
+  const double worst_db = 20.0 * std::log10(worst);
+  check(worst_db <= -60.0, "band: other half at least 60 dB down outside the guard bands",
+        format("worst %.2f dB at %.2f MHz, ripple %.4f dB", worst_db, worst_f * 737.28, ripple));
+}
+
+// samples as the splitter counts them, numbered from clock 0 lane 0
+struct BandReference {
+  std::vector<Iq> samples;
+  Iq at(int64_t n) const { return n < 0 || n >= int64_t(samples.size()) ? Iq{} : samples[size_t(n)]; }
+  void bands(int64_t n, BandIq *band_a, BandIq *band_b) const {
+    Iq window[2 * BAND_SPAN + 1];
+    for (int k = 0; k <= 2 * BAND_SPAN; k++) window[k] = at(n - BAND_SPAN + k);
+    BandSplitModel::split(window, band_a, band_b);
+  }
+};
+
+void test_band_stream() {
+  std::mt19937 rng(11);
+  std::uniform_int_distribution<int> part(-32768, 32767);
+  std::bernoulli_distribution gap(0.05), mark(0.2), flush_now(0.004);
+  const int L = BandSplitModel::LATENCY;
+
+  BandSplitModel split;
+  BandReference ref;
+  std::vector<Beat> inputs;
+  std::vector<int> flushed_at;
+  int compared = 0, wrong_markers = 0, wrong_u = 0, wrong_bands = 0, not_sum = 0, wide = 0, idle_wrong = 0;
+  int32_t peak = 0;
+  int64_t last_flush = -1000;
+  const int clocks = 60000;
+  for (int t = 0; t < clocks; t++) {
+    Beat in;
+    in.valid = !gap(rng);
+    in.sym = mark(rng);
+    in.flip = mark(rng);
+    in.dl = mark(rng);
+    for (auto &s : in.sample) s = Iq{int16_t(part(rng)), int16_t(part(rng))};
+    // every 5000 clocks a burst of extreme samples drives the Hilbert sums to their limits
+    if (t % 5000 < 30) {
+      const int16_t level = (t % 5000) < 15 ? 32767 : -32768;
+      for (auto &s : in.sample) s = Iq{level, int16_t(-level - 1)};
+    }
+    const bool flush = t > 100 && flush_now(rng);
+    split.set_flush(flush);
+    const SplitBeat out = split.step(in);
+
+    // samples of beats up to a flush count as zero afterwards
+    inputs.push_back(in);
+    ref.samples.push_back(in.valid ? in.sample[0] : Iq{});
+    ref.samples.push_back(in.valid ? in.sample[1] : Iq{});
+
+    if (t >= L) {
+      const int64_t source = t - L;
+      if (source >= last_flush - (L - 1) && source <= last_flush) {
+        const bool all_zero = !out.beat.valid && !out.beat.sym && !out.beat.flip && !out.beat.dl &&
+                              out.beat.sample[0] == Iq{} && out.beat.sample[1] == Iq{};
+        idle_wrong += !all_zero;
+      } else {
+        const Beat &expect = inputs[size_t(source)];
+        wrong_markers += out.beat.valid != expect.valid || out.beat.sym != expect.sym ||
+                         out.beat.flip != expect.flip || out.beat.dl != expect.dl;
+        if (expect.valid) {
+          compared++;
+          for (int lane = 0; lane < 2; lane++) {
+            BandIq a, b;
+            ref.bands(2 * source + lane, &a, &b);
+            wrong_u += out.beat.sample[lane] != expect.sample[lane];
+            wrong_bands += out.band_a[lane] != a || out.band_b[lane] != b;
+            const Iq &u = out.beat.sample[lane];
+            not_sum += out.band_a[lane].i + out.band_b[lane].i != u.i || out.band_a[lane].q + out.band_b[lane].q != u.q;
+            for (int32_t v : {out.band_a[lane].i, out.band_a[lane].q, out.band_b[lane].i, out.band_b[lane].q}) {
+              wide += v < -65536 || v > 65535;
+              peak = std::max(peak, std::abs(v));
+            }
+          }
+        }
+      }
+    }
+    if (flush) {
+      last_flush = t;
+      flushed_at.push_back(t);
+      for (int64_t n = 0; n < 2 * int64_t(t + 1); n++) ref.samples[size_t(n)] = Iq{};
+    }
+  }
+  check(compared > 50000 && wrong_markers == 0 && wrong_u == 0 && wrong_bands == 0 && idle_wrong == 0,
+        "band: output beat 18 clocks after its input with its markers, u and bands, flushed beats idle",
+        format("%d valid beats, %zu flushes, markers %d, u %d, bands %d, idle %d differ", compared,
+               flushed_at.size(), wrong_markers, wrong_u, wrong_bands, idle_wrong));
+  check(compared > 50000 && not_sum == 0 && wide == 0, "band: u_A + u_B equals u exactly, every part within 17 bits",
+        format("%d samples not summing, %d parts too wide, largest part %d", not_sum, wide, peak));
+}
+
+// the fixed model against its twin on random full-scale data
+void test_band_twin() {
+  std::mt19937 rng(12);
+  std::uniform_int_distribution<int> part(-32768, 32767);
+  BandSplitModel split;
+  BandSplitFloatModel twin;
+  std::vector<BandIq> fixed_b;
+  std::vector<BandSplitFloatModel::Complex> twin_b;
+  for (int t = 0; t < 20000; t++) {
+    Beat in;
+    in.valid = true;
+    for (auto &s : in.sample) s = Iq{int16_t(part(rng)), int16_t(part(rng))};
+    const SplitBeat out = split.step(in);
+    for (int lane = 0; lane < 2; lane++) {
+      fixed_b.push_back(out.band_b[lane]);
+      BandSplitFloatModel::Complex a, b;
+      twin.step(BandSplitFloatModel::Complex(in.sample[lane].i, in.sample[lane].q), &a, &b);
+      twin_b.push_back(b);
+    }
+  }
+
+  // the model answers for the sample 2 LATENCY before its input, the twin BAND_SPAN before
+  const size_t fixed_delay = 2 * BandSplitModel::LATENCY;
+  double worst = 0.0;
+  int compared = 0;
+  for (size_t n = 2 * BAND_SPAN; n + fixed_delay < fixed_b.size(); n++) {
+    const BandIq &f = fixed_b[n + fixed_delay];
+    const BandSplitFloatModel::Complex &d = twin_b[n + BAND_SPAN];
+    worst = std::max({worst, std::abs(f.i - d.real()), std::abs(f.q - d.imag())});
+    compared++;
+  }
+  check(compared > 30000 && worst <= 0.5, "band: fixed model within its rounding of the twin on random data",
+        format("%d samples, worst %.4f LSB, bound 0.5", compared, worst));
+}
+
+void test_band_tones() {
+  int64_t sum = 0;
+  for (int32_t c : BAND_COEF) sum += c;
+  // input rounding of 0.5 LSB per part through the other half, and the output rounding
+  const double noise = 0.25 + 0.5 * sum / 32768.0 + 0.5;
+  const double amplitude = 0.7 * 32768.0;
+
+  for (double mhz : {60.0, 184.32, 300.0, -60.0, -184.32, -300.0}) {
+    const double f = mhz / 737.28;
+    BandSplitModel split;
+    BandSplitFloatModel twin;
+    std::vector<Complex> tone;
+    std::vector<SplitBeat> outputs;
+    std::vector<Complex> twin_a, twin_b;
+    const int clocks = 4000;
+    for (int t = 0; t < clocks; t++) {
+      Beat in;
+      in.valid = true;
+      for (int lane = 0; lane < 2; lane++) {
+        const Complex exact = amplitude * std::polar(1.0, 2.0 * M_PI * f * (2 * t + lane));
+        tone.push_back(exact);
+        in.sample[lane] = Iq{int16_t(std::lround(exact.real())), int16_t(std::lround(exact.imag()))};
+        BandSplitFloatModel::Complex a, b;
+        twin.step(BandSplitFloatModel::Complex(in.sample[lane].i, in.sample[lane].q), &a, &b);
+        twin_a.push_back(a);
+        twin_b.push_back(b);
+      }
+      outputs.push_back(split.step(in));
+    }
+
+    // wanted half is u_B for a positive tone and u_A for a negative one
+    const bool positive = f > 0;
+    const double leak = std::abs(positive ? BandSplitFloatModel::gain_a(f) : BandSplitFloatModel::gain_b(f));
+    const double bound_other = leak * amplitude + noise;
+    const double bound_wanted = bound_other + 0.5;
+    double worst_twin = 0.0, worst_wanted = 0.0, worst_other = 0.0, other_power = 0.0;
+    int compared = 0;
+    for (int t = 2 * BandSplitModel::LATENCY; t < clocks; t++) {
+      for (int lane = 0; lane < 2; lane++) {
+        const size_t n = size_t(2 * (t - BandSplitModel::LATENCY) + lane);
+        if (n < size_t(2 * BAND_SPAN) || n + BAND_SPAN >= twin_b.size()) continue;
+        const SplitBeat &out = outputs[size_t(t)];
+        const BandIq &wanted = positive ? out.band_b[lane] : out.band_a[lane];
+        const BandIq &other = positive ? out.band_a[lane] : out.band_b[lane];
+        const Complex &twin_wanted = positive ? twin_b[n + BAND_SPAN] : twin_a[n + BAND_SPAN];
+        worst_twin = std::max({worst_twin, std::abs(wanted.i - twin_wanted.real()), std::abs(wanted.q - twin_wanted.imag())});
+        worst_wanted = std::max({worst_wanted, std::abs(wanted.i - tone[n].real()), std::abs(wanted.q - tone[n].imag())});
+        worst_other = std::max({worst_other, std::abs(double(other.i)), std::abs(double(other.q))});
+        other_power += double(other.i) * other.i + double(other.q) * other.q;
+        compared++;
+      }
+    }
+    const double other_dbc = 10.0 * std::log10(other_power / compared / (amplitude * amplitude) + 1e-30);
+    check(compared > 7000 && worst_twin <= 0.5 && worst_wanted <= bound_wanted && worst_other <= bound_other,
+          format("band: %+.2f MHz tone in the %s half", mhz, positive ? "B" : "A"),
+          format("fixed against twin %.3f LSB (bound 0.5), wanted against the tone %.2f LSB (bound %.2f), "
+                 "other half peak %.2f LSB (bound %.2f), %.1f dBc",
+                 worst_twin, worst_wanted, bound_wanted, worst_other, bound_other, other_dbc));
+  }
+}
+
+// random table word with parts of at most limit
+uint32_t random_word(std::mt19937 &rng, int limit) {
+  std::uniform_int_distribution<int> part(-limit, limit);
+  return pack_iq(Iq{int16_t(part(rng)), int16_t(part(rng))});
+}
+
+// fills the shadow bank through the memory bus, one word per clock with idle beats
+void load_shadow(DpdActuatorModel &dpd, int branches, const std::vector<uint32_t> &words) {
+  for (int b = 0; b < branches; b++) {
+    for (int e = 0; e < DpdActuatorModel::LUT_ENTRIES; e++) {
+      MemReq req;
+      req.valid = true;
+      req.write = true;
+      req.addr = uint32_t(b << 8 | e);
+      req.wdata = words[size_t(b * DpdActuatorModel::LUT_ENTRIES + e)];
+      if (dpd.mem_access(req).err) throw std::runtime_error("LUT write refused");
+    }
+  }
+}
+
+// With every branch at u and |u| the bands must not change a single output bit.
+void test_actuator_default() {
+  const int branches = NUM_BRANCHES_MAX;
+  std::mt19937 rng(21);
+  std::uniform_int_distribution<int> part(-32768, 32767), mem(0, 3), lag(-2, 2);
+  DpdActuatorModel with_bands(branches), without(branches);
+  std::vector<uint32_t> words(size_t(branches * DpdActuatorModel::LUT_ENTRIES));
+  for (auto &w : words) w = random_word(rng, 6000);
+  load_shadow(with_bands, branches, words);
+  load_shadow(without, branches, words);
+  for (int b = 0; b < branches; b++) {
+    DpdTap tap;
+    tap.mem_delay = mem(rng);
+    tap.lag = lag(rng);
+    with_bands.set_tap(b, tap);
+    without.set_tap(b, tap);
+  }
+
+  BandSplitModel split;
+  int differ = 0, compared = 0, saturated = 0;
+  bool swapped = false;
+  for (int t = 0; t < 20000; t++) {
+    Beat in;
+    in.valid = t % 997 != 5;
+    in.sym = t % 500 == 20;
+    for (auto &s : in.sample) s = Iq{int16_t(part(rng)), int16_t(part(rng))};
+    with_bands.set_swap_req(t == 2);
+    without.set_swap_req(t == 2);
+    const SplitBeat split_beat = split.step(in);
+    const Beat y_bands = with_bands.step(split_beat);
+    const Beat y_plain = without.step(split_beat.beat);
+    swapped = swapped || with_bands.events().swap_done;
+    if (!swapped) continue;
+    compared++;
+    saturated += with_bands.events().sat;
+    differ += y_bands.valid != y_plain.valid || y_bands.sample[0] != y_plain.sample[0] ||
+              y_bands.sample[1] != y_plain.sample[1] || with_bands.events().sat != without.events().sat;
+  }
+  check(compared > 19000 && differ == 0, "actuator: branches at u and |u| ignore the bands",
+        format("%d beats compared, %d saturated samples, %d differ", compared, saturated, differ));
+}
+
+// every source and index against the twin, through two swaps that change all four fields
+void test_actuator_sources() {
+  const int branches = NUM_BRANCHES_MAX;
+  const int entries = DpdActuatorModel::LUT_ENTRIES;
+  std::mt19937 rng(22);
+  std::uniform_int_distribution<int> mem(0, 3), lag(-2, 2);
+  std::normal_distribution<double> gauss(0.0, 6000.0);
+
+  // the first set has each of the twelve pairs of source and index once, the second a shuffle
+  std::vector<DpdTap> first(branches), second(branches);
+  for (int b = 0; b < branches; b++) {
+    first[size_t(b)].source = b / 4;
+    first[size_t(b)].index = b % 4;
+    first[size_t(b)].mem_delay = mem(rng);
+    first[size_t(b)].lag = lag(rng);
+  }
+  second = first;
+  std::shuffle(second.begin(), second.end(), rng);
+  for (auto &tap : second) {
+    tap.mem_delay = mem(rng);
+    tap.lag = lag(rng);
+  }
+  std::vector<uint32_t> table_first(size_t(branches * entries)), table_second(size_t(branches * entries));
+  for (auto &w : table_first) w = random_word(rng, 3000);
+  for (auto &w : table_second) w = random_word(rng, 3000);
+
+  DpdActuatorModel dpd(branches);
+  DpdActuatorFloatModel twin_first(branches), twin_second(branches);
+  for (int b = 0; b < branches; b++) {
+    twin_first.set_tap(b, first[size_t(b)]);
+    twin_second.set_tap(b, second[size_t(b)]);
+    for (int e = 0; e < entries; e++) {
+      twin_first.set_lut_word(b, e, table_first[size_t(b * entries + e)]);
+      twin_second.set_lut_word(b, e, table_second[size_t(b * entries + e)]);
+    }
+  }
+  load_shadow(dpd, branches, table_first);
+  for (int b = 0; b < branches; b++) dpd.set_tap(b, first[size_t(b)]);
+
+  // swap beats entered in clocks 20 and 3000, the second bank is written in between
+  const int first_swap = 20, second_swap = 3000, clocks = 6000;
+  BandSplitModel split;
+  std::vector<Complex> ideal_first, ideal_second;
+  int compared = 0, saturated = 0, both_differ = 0;
+  double worst = 0.0;
+  bool taps_ok = false;
+  for (int t = 0; t < clocks; t++) {
+    if (t == 1000) {
+      load_shadow(dpd, branches, table_second);
+      for (int b = 0; b < branches; b++) dpd.set_tap(b, second[size_t(b)]);
+    }
+    Beat in;
+    in.valid = true;
+    in.sym = t == first_swap || t == second_swap;
+    for (auto &s : in.sample) s = Iq{int16_t(saturate(std::lround(gauss(rng)), 16)), int16_t(saturate(std::lround(gauss(rng)), 16))};
+    dpd.set_swap_req(t == 2 || t == 2000);
+    const SplitBeat split_beat = split.step(in);
+    const Beat y = dpd.step(split_beat);
+    const auto &events = dpd.events();
+    if (events.swap_done && t > second_swap) {
+      taps_ok = true;
+      for (int b = 0; b < branches; b++) taps_ok = taps_ok && events.tap_active[b] == second[size_t(b)];
+    }
+
+    // the twins see the same u, u_A and u_B as the actuator
+    for (int lane = 0; lane < 2; lane++) {
+      const Iq &u = split_beat.beat.sample[lane];
+      const BandIq &a = split_beat.band_a[lane];
+      const BandIq &b = split_beat.band_b[lane];
+      const Complex cu(u.i / 32768.0, u.q / 32768.0), ca(a.i / 32768.0, a.q / 32768.0), cb(b.i / 32768.0, b.q / 32768.0);
+      ideal_first.push_back(twin_first.step(cu, ca, cb) * 32768.0);
+      ideal_second.push_back(twin_second.step(cu, ca, cb) * 32768.0);
+    }
+
+    // output beat t carries the beat that entered the actuator in t - 18, which entered the splitter 18 earlier
+    const int beat = t - DpdActuatorModel::LATENCY - BandSplitModel::LATENCY;
+    if (beat < first_swap) continue;
+    if (events.sat) {
+      saturated += events.sat;
+      continue;
+    }
+    for (int lane = 0; lane < 2; lane++) {
+      const size_t n = size_t(2 * (t - DpdActuatorModel::LATENCY) + lane);
+      const Complex &expect = beat < second_swap ? ideal_first[n] : ideal_second[n];
+      const Complex &other = beat < second_swap ? ideal_second[n] : ideal_first[n];
+      worst = std::max({worst, std::abs(y.sample[lane].i - expect.real()), std::abs(y.sample[lane].q - expect.imag())});
+      both_differ += std::abs(expect - other) > 2.0;
+      compared++;
+    }
+  }
+  check(compared > 10000 && worst <= 0.5 && saturated < compared / 100 && both_differ > compared / 2,
+        "actuator: every source and index against the twin, before and after a swap of all four fields",
+        format("%d samples, worst %.4f LSB (bound 0.5), %d saturated, %d where the two sets differ", compared,
+               worst, saturated, both_differ));
+  check(taps_ok, "actuator: o_tap_active shows the four fields of the swap");
+}
+
+// the branch fields through the register file, a software swap and the engine's branch table
+void test_tap_registers() {
+  const Sizes sizes{1, 1, 3, 2, 4};
+  DfeModel model(sizes);
+  DfeInputs in;
+  in.tdd_dl_en = true;
+  int64_t clock = 0;
+  auto step = [&]() {
+    in.symbol_strobe = clock % 3000 == 0;
+    const DfeOutputs out = model.step(in);
+    in.apb.valid = false;
+    clock++;
+    return out;
+  };
+  auto access = [&](bool write, uint16_t addr, uint32_t data, uint32_t *read) {
+    in.apb = ApbReq{true, write, addr, data, 0xf};
+    const DfeOutputs out = step();
+    if (read) *read = out.apb.rdata;
+    return out.apb.slverr;
+  };
+
+  const uint16_t chain = uint16_t(CRB_CHAIN_BASE(0));
+  const uint16_t branch_tap = uint16_t(chain + CRB_CH_DPD_TAP(1));
+  const uint16_t active_tap = uint16_t(chain + CRB_CH_DPD_TAP_ACTIVE(1));
+  const uint16_t engine_tap = uint16_t(0x9000u + CRB_ADAPT_TAP(1));
+  DpdTap wanted;
+  wanted.mem_delay = 1;
+  wanted.lag = -1;
+  wanted.source = 2;
+  wanted.index = 3;
+  const uint32_t word = encode_tap(wanted);
+  uint32_t value = 0, before = 0, after = 0;
+
+  std::string detail;
+  bool ok = !access(true, branch_tap, word, nullptr);
+  ok = !access(false, branch_tap, 0, &value) && value == word && ok;
+  detail += format("written %04x read %04x", word, value);
+  access(false, branch_tap, 0, &before);
+  const bool bad_source = access(true, branch_tap, word | 3u << TAP_SOURCE_SHIFT, nullptr);
+  const bool bad_lag = access(true, branch_tap, (word & ~(7u << TAP_LAG_SHIFT)) | 3u << TAP_LAG_SHIFT, nullptr);
+  access(false, branch_tap, 0, &after);
+  ok = ok && bad_source && bad_lag && after == before;
+  detail += format(", SOURCE 3 %s, LAG 3 %s, word after %04x", bad_source ? "refused" : "taken",
+                   bad_lag ? "refused" : "taken", after);
+  check(ok, "registers: CRB_CH_DPD_TAP takes SOURCE and INDEX and refuses SOURCE 3", detail);
+
+  // a software swap under traffic brings the fields to the active copy
+  access(true, uint16_t(chain + 0x040u), (0x4000u << 16) | 1u, nullptr);
+  access(true, uint16_t(chain + 0x044u), freq_word(23.0e6), nullptr);
+  access(true, uint16_t(CRB_CHAIN_BASE(0) + 0x010u), 1u, nullptr);
+  for (int k = 0; k < 400; k++) step();
+  access(true, uint16_t(chain + CRB_CH_SWAP), CRB_CH_SWAP_REQUEST, nullptr);
+  bool done = false;
+  for (int k = 0; k < 8000 && !done; k++) {
+    step();
+    done = model.chain(0).status().swap_done;
+  }
+  for (int k = 0; k < 4; k++) step();
+  access(false, active_tap, 0, &value);
+  check(done && value == word && model.chain(0).status().tap_active[1] == wanted,
+        "registers: CRB_CH_DPD_TAP_ACTIVE shows the fields after a software swap",
+        format("swap %s, active %04x", done ? "done" : "not seen", value));
+
+  // the engine's branch table has the same fields and refusal
+  ok = !access(true, engine_tap, word, nullptr);
+  ok = !access(false, engine_tap, 0, &value) && value == word && ok;
+  detail = format("written %04x read %04x", word, value);
+  const bool engine_bad = access(true, engine_tap, word | 3u << TAP_SOURCE_SHIFT, nullptr);
+  access(false, engine_tap, 0, &after);
+  check(ok && engine_bad && after == word, "registers: CRB_ADAPT_TAP takes SOURCE and INDEX and refuses SOURCE 3",
+        detail + format(", SOURCE 3 %s, word after %04x", engine_bad ? "refused" : "taken", after));
+}
+
+// strobe to DAC port, and the actuator input tap as the splitter's delayed CFR output
+void test_chain_latency(const Sizes &sizes) {
+  DfeModel model(sizes);
+  DfeInputs in;
+  in.tdd_dl_en = true;
+  const uint16_t chain = uint16_t(CRB_CHAIN_BASE(0));
+  const ApbReq writes[3] = {{true, true, uint16_t(chain + 0x040u), (0x4000u << 16) | 1u, 0xf},
+                            {true, true, uint16_t(chain + 0x044u), freq_word(23.0e6), 0xf},
+                            {true, true, uint16_t(chain + 0x010u), 1u, 0xf}};
+  std::mt19937 rng(31);
+  std::uniform_int_distribution<int> part(-12000, 12000);
+  const int64_t strobe = 99;
+  int64_t marked = -1;
+  std::deque<Beat> cfr_out;
+  int compared = 0, differ = 0;
+  for (int64_t t = 0; t < 1500; t++) {
+    in.symbol_strobe = t == strobe;
+    in.apb = t < 3 ? writes[t] : ApbReq{};
+    in.car_tvalid[0][0] = true;
+    in.car_tdata[0][0] = pack_iq(Iq{int16_t(part(rng)), int16_t(part(rng))});
+    if (model.step(in).apb.slverr) throw std::runtime_error("carrier setup refused");
+    const ChainPorts &ports = model.chain(0).ports();
+    if (marked < 0 && ports.oc_out.sym) marked = t;
+    cfr_out.push_back(ports.cfr_out[sizes.stages - 1]);
+    if (cfr_out.size() > size_t(BandSplitModel::LATENCY)) {
+      const Beat &late = cfr_out.front();
+      const Beat &tap = ports.dpd_in;
+      differ += late.valid != tap.valid || late.sym != tap.sym || late.flip != tap.flip || late.dl != tap.dl ||
+                (late.valid && (late.sample[0] != tap.sample[0] || late.sample[1] != tap.sample[1]));
+      compared += late.valid;
+      cfr_out.pop_front();
+    }
+  }
+  // the DAC port adds its one clock after the conditioner
+  const int64_t latency = marked + 1 - strobe;
+  const int64_t expect = 301 - 76 * (NUM_STAGES_MAX - sizes.stages);
+  check(marked >= 0 && latency == expect && compared > 1000 && differ == 0,
+        format("chain %d stages: strobe to DAC port, actuator input 18 clocks after the last CFR stage", sizes.stages),
+        format("L = %lld (expected %lld), %d valid beats compared, %d differ", static_cast<long long>(latency),
+               static_cast<long long>(expect), compared, differ));
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1131,6 +1699,7 @@ int main(int argc, char **argv) {
     if (option == "--work") work_dir = argv[i + 1];
     else if (option == "--spectrum") spectrum_script = argv[i + 1];
     else if (option == "--result") result_file = argv[i + 1];
+    else if (option == "--band-package") band_package = argv[i + 1];
     else {
       std::fprintf(stderr, "unknown option %s\n", option.c_str());
       return 2;
@@ -1157,6 +1726,16 @@ int main(int argc, char **argv) {
       {"top smallest", [] { test_top(Sizes{1, 1, 1, 1, 1}); }},
       {"rf", test_rf},
       {"adapt loop", test_adapt_loop},
+      {"band table", test_band_table},
+      {"band response", test_band_response},
+      {"band stream", test_band_stream},
+      {"band twin", test_band_twin},
+      {"band tones", test_band_tones},
+      {"actuator default", test_actuator_default},
+      {"actuator sources", test_actuator_sources},
+      {"tap registers", test_tap_registers},
+      {"chain latency shipped", [] { test_chain_latency(Sizes{}); }},
+      {"chain latency one stage", [] { test_chain_latency(Sizes{1, 1, 1, 1, 1}); }},
   };
   for (const auto &test : tests) {
     try {
