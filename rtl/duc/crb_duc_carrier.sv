@@ -24,9 +24,6 @@ module crb_duc_carrier
   localparam int GAIN_PRODUCT_W = SAMPLE_W + CAR_GAIN_W + 1;
   localparam int GAIN_ROUNDED_W = GAIN_PRODUCT_W - GAIN_FRAC_W;
   localparam logic signed [GAIN_PRODUCT_W-1:0] GAIN_HALF = GAIN_PRODUCT_W'(2 ** (GAIN_FRAC_W - 1));
-  localparam logic signed [GAIN_ROUNDED_W-1:0] SAMPLE_MAX =
-      GAIN_ROUNDED_W'(2 ** (SAMPLE_W - 1) - 1);
-  localparam logic signed [GAIN_ROUNDED_W-1:0] SAMPLE_MIN = -SAMPLE_MAX - GAIN_ROUNDED_W'(1);
   localparam int MARK_STAGES = NCO_LOAD_STAGE;
 
   crb_carrier_cfg_t                       cfg_r;
@@ -68,24 +65,13 @@ module crb_duc_carrier
   logic                                   nco_load;
   crb_duc_osc_pair_t                      osc;
 
-  function automatic crb_real_t gain_round_saturate(logic signed [GAIN_PRODUCT_W-1:0] value,
-                                                    output logic sat);
+  function automatic logic signed [SAT_IN_W-1:0] gain_round(
+      logic signed [GAIN_PRODUCT_W-1:0] value);
     logic signed [GAIN_PRODUCT_W-1:0] rounded;
     logic signed [GAIN_ROUNDED_W-1:0] shifted;
-    logic above;
-    logic below;
     rounded = value + GAIN_HALF;
     shifted = GAIN_ROUNDED_W'(rounded >>> GAIN_FRAC_W);
-    above = shifted > SAMPLE_MAX;
-    below = shifted < SAMPLE_MIN;
-    sat = above || below;
-    if (above) begin
-      return crb_real_t'(SAMPLE_MAX);
-    end
-    if (below) begin
-      return crb_real_t'(SAMPLE_MIN);
-    end
-    return crb_real_t'(shifted);
+    return SAT_IN_W'(shifted);
   endfunction
 
   // local copies of the shared controls, one per filter because each drives its whole history
@@ -174,8 +160,8 @@ module crb_duc_carrier
   end
 
   always_comb begin
-    gained_nxt.i = gain_round_saturate(gain_i_r, gain_sat_i);
-    gained_nxt.q = gain_round_saturate(gain_q_r, gain_sat_q);
+    gained_nxt.i = saturate_sample(gain_round(gain_i_r), gain_sat_i);
+    gained_nxt.q = saturate_sample(gain_round(gain_q_r), gain_sat_q);
   end
 
   always_ff @(posedge i_clk) begin

@@ -14,8 +14,6 @@ module crb_duc_combiner
 
   localparam int ROUNDED_W = COMB_W - ROUND_SHIFT;
   localparam logic signed [COMB_W-1:0] ROUND_HALF = COMB_W'(2 ** (ROUND_SHIFT - 1));
-  localparam logic signed [ROUNDED_W-1:0] SAMPLE_MAX = ROUNDED_W'(2 ** (SAMPLE_W - 1) - 1);
-  localparam logic signed [ROUNDED_W-1:0] SAMPLE_MIN = -SAMPLE_MAX - ROUNDED_W'(1);
 
   logic signed [COMB_W-1:0] leaf_i   [COMB_INPUTS] [LANES];
   logic signed [COMB_W-1:0] leaf_q   [COMB_INPUTS] [LANES];
@@ -26,24 +24,12 @@ module crb_duc_combiner
   crb_pair_t                pair_r;
   crb_event_t               sat_r;
 
-  function automatic crb_real_t comb_round_saturate(logic signed [COMB_W-1:0] value,
-                                                    output logic sat);
+  function automatic logic signed [SAT_IN_W-1:0] comb_round(logic signed [COMB_W-1:0] value);
     logic signed [COMB_W-1:0] rounded;
     logic signed [ROUNDED_W-1:0] shifted;
-    logic above;
-    logic below;
     rounded = value + ROUND_HALF;
     shifted = ROUNDED_W'(rounded >>> ROUND_SHIFT);
-    above = shifted > SAMPLE_MAX;
-    below = shifted < SAMPLE_MIN;
-    sat = above || below;
-    if (above) begin
-      return crb_real_t'(SAMPLE_MAX);
-    end
-    if (below) begin
-      return crb_real_t'(SAMPLE_MIN);
-    end
-    return crb_real_t'(shifted);
+    return SAT_IN_W'(shifted);
   endfunction
 
   // leaves, missing carriers are zero
@@ -72,8 +58,8 @@ module crb_duc_combiner
     for (int l = 0; l < LANES; l++) begin
       logic sat_i;
       logic sat_q;
-      pair_nxt[l].i = comb_round_saturate(sum_i_r[l], sat_i);
-      pair_nxt[l].q = comb_round_saturate(sum_q_r[l], sat_q);
+      pair_nxt[l].i = saturate_sample(comb_round(sum_i_r[l]), sat_i);
+      pair_nxt[l].q = saturate_sample(comb_round(sum_q_r[l]), sat_q);
       sat_nxt[l]    = sat_i || sat_q;
     end
   end

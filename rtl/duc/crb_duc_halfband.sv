@@ -21,8 +21,6 @@ module crb_duc_halfband
   localparam int ODD_TAP = HB_DELAY + 2;
   localparam int ROUNDED_W = HB_ACC_W - ROUND_SHIFT;
   localparam logic signed [HB_ACC_W-1:0] ROUND_HALF = HB_ACC_W'(2 ** (ROUND_SHIFT - 1));
-  localparam logic signed [ROUNDED_W-1:0] SAMPLE_MAX = ROUNDED_W'(2 ** (SAMPLE_W - 1) - 1);
-  localparam logic signed [ROUNDED_W-1:0] SAMPLE_MIN = -SAMPLE_MAX - ROUNDED_W'(1);
 
   crb_iq_t                     history_r  [ HB_TAPS];
   logic        [  GROUP_W-1:0] group;
@@ -43,24 +41,12 @@ module crb_duc_halfband
   crb_iq_t                     odd_r;
   logic                        sat_r;
 
-  function automatic crb_real_t hb_round_saturate(logic signed [HB_ACC_W-1:0] value,
-                                                  output logic sat);
-    logic signed [HB_ACC_W-1:0] rounded;
+  function automatic logic signed [SAT_IN_W-1:0] hb_round(logic signed [HB_ACC_W-1:0] value);
+    logic signed [ HB_ACC_W-1:0] rounded;
     logic signed [ROUNDED_W-1:0] shifted;
-    logic above;
-    logic below;
     rounded = value + ROUND_HALF;
     shifted = ROUNDED_W'(rounded >>> ROUND_SHIFT);
-    above = shifted > SAMPLE_MAX;
-    below = shifted < SAMPLE_MIN;
-    sat = above || below;
-    if (above) begin
-      return crb_real_t'(SAMPLE_MAX);
-    end
-    if (below) begin
-      return crb_real_t'(SAMPLE_MIN);
-    end
-    return crb_real_t'(shifted);
+    return shifted;
   endfunction
 
   // input history, newest first
@@ -132,8 +118,8 @@ module crb_duc_halfband
 
   // round and hold one slot
   always_comb begin
-    even_nxt.i = hb_round_saturate(acc_i_r, sat_i);
-    even_nxt.q = hb_round_saturate(acc_q_r, sat_q);
+    even_nxt.i = saturate_sample(hb_round(acc_i_r), sat_i);
+    even_nxt.q = saturate_sample(hb_round(acc_q_r), sat_q);
   end
 
   always_ff @(posedge i_clk) begin

@@ -21,6 +21,11 @@ package crb_duc_pkg;
   localparam int NCO_LOAD_STAGE = 12;
   localparam int DUC_LATENCY = 22;
 
+  // saturation to the sample range, the half-band accumulator gives the widest rounded value
+  localparam int SAT_IN_W = HB_ACC_W - ROUND_SHIFT;
+  localparam logic signed [SAT_IN_W-1:0] SAT_IN_MAX = SAT_IN_W'(2 ** (SAMPLE_W - 1) - 1);
+  localparam logic signed [SAT_IN_W-1:0] SAT_IN_MIN = -SAT_IN_MAX - SAT_IN_W'(1);
+
   typedef logic signed [MIX_W-1:0] crb_duc_mix_real_t;
 
   typedef struct packed {
@@ -45,5 +50,21 @@ package crb_duc_pkg;
   } crb_duc_osc_t;
 
   typedef crb_duc_osc_t [LANES-1:0] crb_duc_osc_pair_t;
+
+  function automatic crb_real_t saturate_sample(input logic signed [SAT_IN_W-1:0] value,
+                                                output logic sat);
+    logic above;
+    logic below;
+    above = value > SAT_IN_MAX;
+    below = value < SAT_IN_MIN;
+    sat   = above || below;
+    if (above) begin
+      return crb_real_t'(SAT_IN_MAX);
+    end
+    if (below) begin
+      return crb_real_t'(SAT_IN_MIN);
+    end
+    return crb_real_t'(value);
+  endfunction
 
 endpackage

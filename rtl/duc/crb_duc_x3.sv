@@ -19,8 +19,6 @@ module crb_duc_x3
   localparam int PHASE_W = $clog2(X3_PHASES);
   localparam int ROUNDED_W = X3_SUM_W - ROUND_SHIFT;
   localparam logic signed [X3_SUM_W-1:0] ROUND_HALF = X3_SUM_W'(2 ** (ROUND_SHIFT - 1));
-  localparam logic signed [ROUNDED_W-1:0] SAMPLE_MAX = ROUNDED_W'(2 ** (SAMPLE_W - 1) - 1);
-  localparam logic signed [ROUNDED_W-1:0] SAMPLE_MIN = -SAMPLE_MAX - ROUNDED_W'(1);
 
   crb_iq_t                     history_r   [HISTORY];
   logic                        offset      [  LANES];
@@ -39,21 +37,10 @@ module crb_duc_x3
   crb_event_t                  sat_r;
 
   // the rounding constant is already in the last adder level
-  function automatic crb_real_t x3_saturate(logic signed [X3_SUM_W-1:0] rounded, output logic sat);
+  function automatic logic signed [SAT_IN_W-1:0] x3_shift(logic signed [X3_SUM_W-1:0] rounded);
     logic signed [ROUNDED_W-1:0] shifted;
-    logic above;
-    logic below;
     shifted = ROUNDED_W'(rounded >>> ROUND_SHIFT);
-    above = shifted > SAMPLE_MAX;
-    below = shifted < SAMPLE_MIN;
-    sat = above || below;
-    if (above) begin
-      return crb_real_t'(SAMPLE_MAX);
-    end
-    if (below) begin
-      return crb_real_t'(SAMPLE_MIN);
-    end
-    return crb_real_t'(shifted);
+    return SAT_IN_W'(shifted);
   endfunction
 
   // history, two samples per slot
@@ -138,8 +125,8 @@ module crb_duc_x3
     for (int l = 0; l < LANES; l++) begin
       logic sat_i;
       logic sat_q;
-      pair_nxt[l].i = x3_saturate(total_i_r[l], sat_i);
-      pair_nxt[l].q = x3_saturate(total_q_r[l], sat_q);
+      pair_nxt[l].i = saturate_sample(x3_shift(total_i_r[l]), sat_i);
+      pair_nxt[l].q = saturate_sample(x3_shift(total_q_r[l]), sat_q);
       sat_nxt[l]    = sat_i || sat_q;
     end
   end
