@@ -73,13 +73,16 @@ module crb_axi_mem
   localparam logic [AXI_REGION_W-1:0] REGION_TX_CAPTURE = 4'h2;
   localparam logic [AXI_REGION_W-1:0] REGION_OBS_CAPTURE = 4'h3;
 
-  typedef enum logic [1:0] {
+  localparam int UNIT_W = 2;
+  localparam int STATE_W = 6;
+
+  typedef enum logic [UNIT_W-1:0] {
     UNIT_LUT,
     UNIT_PULSE,
     UNIT_CAPTURE
   } crb_axi_unit_t;
 
-  typedef enum logic [5:0] {
+  typedef enum logic [STATE_W-1:0] {
     ST_IDLE  = 6'b000001,
     ST_AW    = 6'b000010,
     ST_AR    = 6'b000100,

@@ -24,7 +24,9 @@ package crb_ctrl_pkg;
   } crb_reg_rsp_t;
 
   // chain register decode
-  typedef enum logic [4:0] {
+  localparam int REG_KIND_W = 5;
+
+  typedef enum logic [REG_KIND_W-1:0] {
     REG_NONE,
     REG_CTRL,
     REG_STATUS,
@@ -90,7 +92,9 @@ package crb_ctrl_pkg;
   localparam int EXT_PROTECT = 5;
 
   // carrier plan states
-  typedef enum logic [2:0] {
+  localparam int PLAN_STATE_W = 3;
+
+  typedef enum logic [PLAN_STATE_W-1:0] {
     PLAN_IDLE     = 3'b001,
     PLAN_ARMED    = 3'b010,
     PLAN_INFLIGHT = 3'b100

@@ -24,7 +24,9 @@ module crb_protect
       ALARM_W'(((1 << NUM_CHAINS) - 1) << RATIO_LSB) | ALARM_W'((1 << NUM_CHAINS) - 1);
   localparam logic [WINDOW_LOG2_W-1:0] WINDOW_LOG2_RESET = WINDOW_LOG2_W'(WINDOW_LOG2_MAX);
 
-  typedef enum logic [3:0] {
+  localparam int PROT_REG_W = 4;
+
+  typedef enum logic [PROT_REG_W-1:0] {
     PROT_NONE,
     PROT_ALARM,
     PROT_IRQ_ENABLE,

@@ -24,7 +24,9 @@ module crb_stats
   localparam int THRESH_INDEX_W = $clog2(NUM_THRESH);
   localparam logic [LENGTH_W-1:0] LENGTH_RESET = 31'h0000_1000;
 
-  typedef enum logic [3:0] {
+  localparam int STATS_REG_W = 4;
+
+  typedef enum logic [STATS_REG_W-1:0] {
     STATS_NONE,
     STATS_CTRL,
     STATS_LENGTH,

@@ -32,7 +32,9 @@ module crb_capture
   localparam logic [COUNT_W-1:0] COUNT_MAX = '1;
   localparam logic [TICK_W-1:0] WINDOW_LAST = TICK_W'(CAP_WORDS - 1);
 
-  typedef enum logic [1:0] {
+  localparam int STATE_W = 2;
+
+  typedef enum logic [STATE_W-1:0] {
     IDLE,
     WAIT,
     RUN

@@ -17,7 +17,9 @@ module crb_adapt_own
     output crb_dpd_tap_t o_tap      [NUM_BRANCHES]
 );
 
-  typedef enum logic [2:0] {
+  localparam int OWN_STATE_W = 3;
+
+  typedef enum logic [OWN_STATE_W-1:0] {
     OWN_NONE    = 3'b001,
     OWN_HELD    = 3'b010,
     OWN_RELEASE = 3'b100

@@ -39,7 +39,9 @@ module crb_lut_synth
   localparam logic signed [ROUNDED_W-1:0] WORD_MAX = ROUNDED_W'(32767);
   localparam logic signed [ROUNDED_W-1:0] WORD_MIN = -ROUNDED_W'(32768);
 
-  typedef enum logic [3:0] {
+  localparam int SYNTH_STATE_W = 4;
+
+  typedef enum logic [SYNTH_STATE_W-1:0] {
     SYNTH_IDLE  = 4'b0001,
     SYNTH_SETUP = 4'b0010,
     SYNTH_EVAL  = 4'b0100,

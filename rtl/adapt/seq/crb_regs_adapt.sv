@@ -58,7 +58,9 @@ module crb_regs_adapt
     32'h3580_0000, 32'h3780_0000, 32'h3780_0000, 32'h3380_0000, 32'h3900_0000
   };
 
-  typedef enum logic [4:0] {
+  localparam int AREG_W = 5;
+
+  typedef enum logic [AREG_W-1:0] {
     AREG_NONE,
     AREG_CTRL,
     AREG_ENABLE,
@@ -172,7 +174,7 @@ module crb_regs_adapt
   // read image
   always_comb begin
     status_value = '0;
-    status_value[3:0] = i_state;
+    status_value[SEQ_STATE_W-1:0] = i_state;
     status_value[5:4] = i_chain;
     status_value[8] = reset_r;
     status_value[9] = i_buffers;

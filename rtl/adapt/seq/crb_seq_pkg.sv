@@ -27,7 +27,9 @@ package crb_seq_pkg;
   localparam logic [REASON_W-1:0] REASON_OVERFLOW = 4'd9;
 
   // sequencer states, the values read in CRB_ADAPT_STATUS.STATE
-  typedef enum logic [3:0] {
+  localparam int SEQ_STATE_W = 4;
+
+  typedef enum logic [SEQ_STATE_W-1:0] {
     SEQ_IDLE       = 4'd0,
     SEQ_SETTLE     = 4'd1,
     SEQ_LEAD_IN    = 4'd2,
@@ -45,7 +47,9 @@ package crb_seq_pkg;
   } crb_seq_state_t;
 
   // step whose done pulse the check clock follows
-  typedef enum logic [2:0] {
+  localparam int SEQ_STEP_W = 3;
+
+  typedef enum logic [SEQ_STEP_W-1:0] {
     STEP_CAPTURE,
     STEP_ALIGN,
     STEP_ACCUM,

@@ -38,7 +38,9 @@ module crb_solver_load
 
   localparam prob_diag_table_t PROB_DIAG = prob_diag_table();
 
-  typedef enum logic [1:0] {
+  localparam int ENTRY_KIND_W = 2;
+
+  typedef enum logic [ENTRY_KIND_W-1:0] {
     E_DIAG,
     E_OFF,
     E_CROSS

@@ -68,7 +68,9 @@ package crb_solver_pkg;
   localparam int OP_LATENCY = 20;
   localparam int OP_STAGE = 2;
 
-  typedef enum logic [3:0] {
+  localparam int OP_KIND_W = 4;
+
+  typedef enum logic [OP_KIND_W-1:0] {
     OP_DAMP,
     OP_NORM,
     OP_SCALE,

@@ -94,7 +94,9 @@ module crb_solver_sched
   localparam step_table_t STEP_LAST = step_last_table();
   localparam step_table_t BACK_LAST = back_last_table();
 
-  typedef enum logic [1:0] {
+  localparam int STATE_W = 2;
+
+  typedef enum logic [STATE_W-1:0] {
     S_IDLE,
     S_LOAD,
     S_FACTOR,
