@@ -2093,12 +2093,12 @@ and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
      - Test
      - Result
    * - M51
-     - ``crb_lut_synth.sv`` line 159
+     - ``crb_lut_synth.sv`` line 163
      - and-to-or
      - ``tb-test:synth_stop_convert``
      - killed, 34 s
    * - M52
-     - ``crb_lut_synth_step.sv`` line 46
+     - ``crb_lut_synth_step.sv`` line 47
      - false-to-true
      - ``tb-test:synth_stop_convert``
      - killed, 46 s
@@ -2128,12 +2128,12 @@ and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
      - ``oc-unit``
      - killed, 2 s
    * - M58
-     - ``crb_adapt_own.sv`` line 42
+     - ``crb_adapt_own.sv`` line 44
      - false-to-true
      - ``tb-test:adapt_reset``
      - killed, 33 s
    * - M59
-     - ``crb_protect.sv`` line 209
+     - ``crb_protect.sv`` line 211
      - invert-if
      - ``stats-test:prot_power``
      - killed, 34 s
@@ -2163,12 +2163,12 @@ and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
      - ``stats-test:prot_ratio``
      - killed, 28 s
    * - M65
-     - ``crb_regs_adapt.sv`` line 249
+     - ``crb_regs_adapt.sv`` line 251
      - and-to-or
      - ``tb-test:reg_access``
      - killed, 21 s
    * - M66
-     - ``crb_regs_adapt.sv`` line 236
+     - ``crb_regs_adapt.sv`` line 238
      - false-to-true
      - ``tb-test:reg_access``
      - killed, 65 s
@@ -2224,7 +2224,7 @@ table. Both are in the known-issues list.
   swap loaded. The fault is therefore equivalent in the assembled top by
   reasoning. An eqy proof of ``crb_tx_chain`` alone leaves the request free
   and cannot show this, so the equivalence is not proved.
-* ``crb_lut_synth.sv`` line 304, gt-to-ge: a word part that rounds to exactly
+* ``crb_lut_synth.sv`` line 310, gt-to-ge: a word part that rounds to exactly
   32,767 counts as saturated. It was run against lut_overflow,
   synth_stop_convert, capture_checks, synth_waits_swap, basis_midway and
   enable_clear. The Adaptation engine chapter, section LUT synthesis, counts a
@@ -2242,17 +2242,17 @@ table. Both are in the known-issues list.
      - Test
      - Result
    * - M67
-     - ``crb_capture.sv`` line 214
+     - ``crb_capture.sv`` line 216
      - true-to-false
      - ``tb-test:capture_checks``
      - killed, 25 s
    * - M68
-     - ``crb_capture.sv`` line 242
+     - ``crb_capture.sv`` line 244
      - drop-not
      - ``tb-test:capture_readback``
      - killed, 20 s
    * - M69
-     - ``crb_capture_meas.sv`` line 66
+     - ``crb_capture_meas.sv`` line 69
      - add-to-sub
      - ``tb-test:capture_figures``
      - killed, 21 s
@@ -2287,12 +2287,12 @@ table. Both are in the known-issues list.
      - ``tb-test:axi_bursts``
      - killed, 18 s
    * - M76
-     - ``crb_lut_synth.sv`` line 319
+     - ``crb_lut_synth.sv`` line 324
      - eq-to-ne
      - ``tb-test:synth_stop_convert``
      - killed, 25 s
    * - M77
-     - ``crb_lut_synth.sv`` line 340
+     - ``crb_lut_synth.sv`` line 345
      - eq-to-ne
      - ``tb-test:synth_stop_convert``
      - killed, 25 s
@@ -2307,17 +2307,17 @@ table. Both are in the known-issues list.
      - ``stats-test:stats_power_carry``
      - killed, 18 s
    * - M80
-     - ``crb_stats.sv`` line 168
+     - ``crb_stats.sv`` line 170
      - ge-to-gt
      - ``stats-test:stats_regs``
      - killed, 17 s
    * - M81
-     - ``crb_protect.sv`` line 120
+     - ``crb_protect.sv`` line 122
      - lt-to-le
      - ``stats-test:prot_power``
      - killed, 18 s
    * - M82
-     - ``crb_capture_meas.sv`` line 58
+     - ``crb_capture_meas.sv`` line 61
      - ge-to-gt
      - ``tb-test:capture_checks``
      - killed, 25 s

@@ -29,6 +29,9 @@ module crb_cfr_cancel
 
   localparam int READ_LAG = CFR_SUB_OFFSET - 2;
   localparam int COUNT_W = SAMPLE_INDEX_W - 1;
+  localparam int PARTS = 2;
+  localparam int LEVEL1_SUMS = CFR_TREE_LEAVES / 2;
+  localparam int LEVEL2_SUMS = CFR_TREE_LEAVES / 4;
   localparam logic [CFR_FRAC_W-1:0] HALF = CFR_FRAC_W'(1) << (CFR_FRAC_W - 1);
 
   typedef logic signed [CFR_SUM_W-1:0] sum_t;
@@ -143,18 +146,18 @@ module crb_cfr_cancel
   end
 
   // sum of the generators, one adder level per clock
-  sum_t level1_r[LANES][2] [4];
-  sum_t level2_r[LANES][2] [2];
-  sum_t level3_r[LANES][2];
+  sum_t level1_r[LANES][PARTS] [LEVEL1_SUMS];
+  sum_t level2_r[LANES][PARTS] [LEVEL2_SUMS];
+  sum_t level3_r[LANES][PARTS];
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin
-      for (int n = 0; n < 4; n++) begin
+      for (int n = 0; n < LEVEL1_SUMS; n++) begin
         level1_r[lane][0][n] <= sum_t'(term[2*n][lane].i) + sum_t'(term[2*n+1][lane].i);
         level1_r[lane][1][n] <= sum_t'(term[2*n][lane].q) + sum_t'(term[2*n+1][lane].q);
       end
-      for (int part = 0; part < 2; part++) begin
-        for (int n = 0; n < 2; n++) begin
+      for (int part = 0; part < PARTS; part++) begin
+        for (int n = 0; n < LEVEL2_SUMS; n++) begin
           level2_r[lane][part][n] <= level1_r[lane][part][2*n] + level1_r[lane][part][2*n+1];
         end
         level3_r[lane][part] <= level2_r[lane][part][0] + level2_r[lane][part][1];
@@ -194,7 +197,7 @@ module crb_cfr_cancel
   end
 
   // subtract with rounding folded in, then saturate
-  diff_t diff_r[LANES][2];
+  diff_t diff_r[LANES][PARTS];
 
   always_ff @(posedge i_clk) begin
     for (int lane = 0; lane < LANES; lane++) begin

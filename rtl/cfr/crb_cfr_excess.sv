@@ -17,27 +17,29 @@ module crb_cfr_excess
   localparam int SIDE_DEPTH = CFR_RSQRT_LATENCY;
   localparam int FRAC = SAMPLE_W - 1;
   localparam int MAG_SHIFT = 14;
+  localparam int SHIFT_DEPTH = 2;
+  localparam int MAG_DEPTH = 2;
   localparam logic [CFR_RATIO_W-1:0] ONE = CFR_RATIO_W'(1) << 30;
 
   typedef logic [CFR_POWER_W-1:0] wide_t;
   typedef logic [CFR_RATIO_W-1:0] ratio_t;
   typedef logic signed [CFR_POWER_W-1:0] product_t;
 
-  logic                        valid_r       [   LATENCY];
-  logic                        lane_r        [   LATENCY];
-  crb_iq_t                     point_r       [ LATENCY-2];
-  logic     [CFR_THRESH_W-1:0] thresh_r      [SIDE_DEPTH];
+  logic                        valid_r       [    LATENCY];
+  logic                        lane_r        [    LATENCY];
+  crb_iq_t                     point_r       [  LATENCY-2];
+  logic     [CFR_THRESH_W-1:0] thresh_r      [ SIDE_DEPTH];
   logic     [ CFR_RECIP_W-1:0] recip;
   logic     [    SAMPLE_W-1:0] mantissa;
   logic     [  CFR_NORM_W-1:0] shift;
-  logic     [  CFR_NORM_W-1:0] shift_r       [         2];
+  logic     [  CFR_NORM_W-1:0] shift_r       [SHIFT_DEPTH];
   wide_t                       ratio_r;
   wide_t                       mag_product_r;
   ratio_t                      ratio_shifted;
   logic     [  CFR_GAIN_W-1:0] gain_r;
   logic     [   CFR_POWER_W:0] mag_sum_r;
   logic     [   CFR_POWER_W:0] mag_shifted;
-  logic     [    SAMPLE_W-1:0] mag_r         [         2];
+  logic     [    SAMPLE_W-1:0] mag_r         [  MAG_DEPTH];
   product_t                    scaled_i_r;
   product_t                    scaled_q_r;
   crb_iq_t                     excess_r;
@@ -127,7 +129,7 @@ module crb_cfr_excess
     o_peak.valid     = valid_r[LATENCY-1];
     o_peak.lane      = lane_r[LATENCY-1];
     o_peak.excess    = excess_r;
-    o_peak.magnitude = mag_r[1];
+    o_peak.magnitude = mag_r[MAG_DEPTH-1];
   end
 
 endmodule

@@ -13,6 +13,7 @@ module crb_cfr_rsqrt
   localparam int LATENCY = CFR_RSQRT_LATENCY;
   localparam int SEED_INDEX_LSB = SAMPLE_W - 8;
   localparam int FRAC = 15;
+  localparam int SEED_DEPTH = 3;
   localparam logic [CFR_POWER_W-1:0] THREE_HALVES = 3 << 29;
 
   typedef logic [CFR_NORM_W-1:0] shift_t;
@@ -24,12 +25,12 @@ module crb_cfr_rsqrt
   wide_t  seed_square;
   wide_t  refined;
   wide_t  power_r;
-  shift_t shift_r     [  LATENCY];
+  shift_t shift_r     [   LATENCY];
   word_t  norm_r;
   word_t  seed_r;
-  word_t  mant_r      [LATENCY-2];
+  word_t  mant_r      [ LATENCY-2];
   word_t  square_r;
-  word_t  seed_d_r    [        3];
+  word_t  seed_d_r    [SEED_DEPTH];
   wide_t  product_r;
   word_t  correct_r;
   word_t  recip_r;
@@ -74,7 +75,7 @@ module crb_cfr_rsqrt
   always_ff @(posedge i_clk) begin
     square_r    <= word_t'(seed_square >> FRAC);
     seed_d_r[0] <= seed_r;
-    for (int d = 1; d < 3; d++) begin
+    for (int d = 1; d < SEED_DEPTH; d++) begin
       seed_d_r[d] <= seed_d_r[d-1];
     end
   end
@@ -91,7 +92,7 @@ module crb_cfr_rsqrt
     end
   end
 
-  assign refined = seed_d_r[2] * correct_r;
+  assign refined = seed_d_r[SEED_DEPTH-1] * correct_r;
 
   always_ff @(posedge i_clk) begin
     recip_r <= word_t'(refined >> FRAC);

@@ -464,7 +464,9 @@ module crb_axi_mem
   assign o_rlast = o_rvalid && fifo_r[fifo_rd_r].last;
 
 `ifndef SYNTHESIS
-  logic [        1:0] open_bursts_r;
+  localparam int OPEN_BURSTS_W = 2;
+
+  logic [OPEN_BURSTS_W-1:0] open_bursts_r;
   logic [BEATS_W-1:0] r_beats_left_r;
 
   always_ff @(posedge i_clk) begin
@@ -472,8 +474,8 @@ module crb_axi_mem
       open_bursts_r  <= '0;
       r_beats_left_r <= '0;
     end else begin
-      open_bursts_r <= open_bursts_r + 2'(aw_handshake || ar_handshake)
-                     - 2'(b_handshake || (r_handshake && o_rlast));
+      open_bursts_r <= open_bursts_r + OPEN_BURSTS_W'(aw_handshake || ar_handshake)
+                     - OPEN_BURSTS_W'(b_handshake || (r_handshake && o_rlast));
       if (ar_handshake) r_beats_left_r <= BEATS_W'(i_arlen) + 1'b1;
       else if (r_handshake) r_beats_left_r <= r_beats_left_r - 1'b1;
     end
@@ -552,7 +554,7 @@ module crb_axi_mem
   else $error("crb_axi_mem: write response changed before bready");
 
   a_one_burst :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_bursts_r <= 2'd1)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_bursts_r <= OPEN_BURSTS_W'(1))
   else $error("crb_axi_mem: more than one burst open");
 
   a_one_response :

@@ -17,6 +17,7 @@ module crb_duc_halfband
   localparam int GROUPS = HB_TAPS / HB_GROUP;
   localparam int GROUP_W = $clog2(GROUPS);
   localparam int HALF_GROUP = HB_GROUP / 2;
+  localparam int HALVES = 2;
   // the plain-delay phase is read two slots after its sample was shifted in
   localparam int ODD_TAP = HB_DELAY + 2;
   localparam int ROUNDED_W = HB_ACC_W - ROUND_SHIFT;
@@ -28,8 +29,8 @@ module crb_duc_halfband
   logic signed [   COEF_W-1:0] coef_r     [HB_GROUP];
   logic signed [PRODUCT_W-1:0] product_i_r[HB_GROUP];
   logic signed [PRODUCT_W-1:0] product_q_r[HB_GROUP];
-  logic signed [ HB_SUM_W-1:0] sum_i_r    [       2];
-  logic signed [ HB_SUM_W-1:0] sum_q_r    [       2];
+  logic signed [ HB_SUM_W-1:0] sum_i_r    [  HALVES];
+  logic signed [ HB_SUM_W-1:0] sum_q_r    [  HALVES];
   logic signed [ HB_ACC_W-1:0] group_i;
   logic signed [ HB_ACC_W-1:0] group_q;
   logic signed [ HB_ACC_W-1:0] acc_i_r;
@@ -90,7 +91,7 @@ module crb_duc_halfband
 
   // two levels of the group sum
   always_ff @(posedge i_clk) begin
-    for (int h = 0; h < 2; h++) begin
+    for (int h = 0; h < HALVES; h++) begin
       sum_i_r[h] <= (HB_SUM_W'(product_i_r[h*HALF_GROUP]) + HB_SUM_W'(product_i_r[h*HALF_GROUP+1]))
                   + (HB_SUM_W'(product_i_r[h*HALF_GROUP+2])
                    + HB_SUM_W'(product_i_r[h*HALF_GROUP+3]));

@@ -18,6 +18,8 @@ module crb_duc_sincos
   localparam int OFFSET_W = NCO_FRAC_W + 1;
   localparam int SLOPE_W = SAMPLE_W;
   localparam int TABLE_W = 16;
+  localparam int QUADRANT_DEPTH = 3;
+  localparam int TABLE_DEPTH = 2;
   localparam int CORR_W = SLOPE_W + TABLE_W + 1;
   localparam int TABLE_SHIFT = NCO_SLOPE_SHIFT - 1;
   localparam int FIRST_W = TABLE_W + NCO_SLOPE_SHIFT + 1;
@@ -29,9 +31,9 @@ module crb_duc_sincos
   logic         [ NCO_FRAC_W-1:0] frac;
   logic signed  [   OFFSET_W-1:0] offset;
 
-  logic         [ QUADRANT_W-1:0] quadrant_r  [3];
-  logic         [    TABLE_W-1:0] sin_table_r [2];
-  logic         [    TABLE_W-1:0] cos_table_r [2];
+  logic         [ QUADRANT_W-1:0] quadrant_r  [QUADRANT_DEPTH];
+  logic         [    TABLE_W-1:0] sin_table_r [   TABLE_DEPTH];
+  logic         [    TABLE_W-1:0] cos_table_r [   TABLE_DEPTH];
   logic signed  [    SLOPE_W-1:0] slope_r;
   logic signed  [     CORR_W-1:0] sin_corr_r;
   logic signed  [     CORR_W-1:0] cos_corr_r;
@@ -82,7 +84,7 @@ module crb_duc_sincos
 
   // quadrant
   always_ff @(posedge i_clk) begin
-    case (quadrant_r[2])
+    case (quadrant_r[QUADRANT_DEPTH-1])
       2'd0: begin
         osc_r.cos <= cos_first_r;
         osc_r.sin <= sin_first_r;
@@ -109,23 +111,26 @@ module crb_duc_sincos
   localparam logic [31:0] RADIUS_MIN = 32'd1073600000;
   localparam logic [31:0] RADIUS_MAX = 32'd1073760000;
 
-  logic [1:0] primed_r;
+  localparam int PRIMED_CLOCKS = 3;
+  localparam int PRIMED_W = $clog2(PRIMED_CLOCKS + 1);
+
+  logic [PRIMED_W-1:0] primed_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       primed_r <= '0;
-    end else if (primed_r != 2'd3) begin
-      primed_r <= primed_r + 2'd1;
+    end else if (primed_r != PRIMED_W'(PRIMED_CLOCKS)) begin
+      primed_r <= primed_r + PRIMED_W'(1);
     end
   end
 
   a_first_quadrant :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || (primed_r != 2'd3))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || (primed_r != PRIMED_W'(PRIMED_CLOCKS)))
     (sin_first_r > crb_real_t'(0)) && (cos_first_r > crb_real_t'(0)))
   else $error("crb_duc_sincos: first-quadrant value out of range");
 
   a_unit_circle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || (primed_r != 2'd3))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || (primed_r != PRIMED_W'(PRIMED_CLOCKS)))
     (32'(sin_first_r) * 32'(sin_first_r) + 32'(cos_first_r) * 32'(cos_first_r))
       inside {[RADIUS_MIN : RADIUS_MAX]})
   else $error("crb_duc_sincos: sine and cosine off the unit circle");

@@ -16,6 +16,7 @@ module crb_duc_x3
   // u[2n + 1] at index 0, u[2n] at index 1, older samples behind
   localparam int HISTORY = X3_PHASE_TAPS + 1;
   localparam int HALF_TAPS = X3_PHASE_TAPS / 2;
+  localparam int HALVES = 2;
   localparam int PHASE_W = $clog2(X3_PHASES);
   localparam int ROUNDED_W = X3_SUM_W - ROUND_SHIFT;
   localparam logic signed [X3_SUM_W-1:0] ROUND_HALF = X3_SUM_W'(2 ** (ROUND_SHIFT - 1));
@@ -27,8 +28,8 @@ module crb_duc_x3
   logic signed [   COEF_W-1:0] coef_r      [  LANES] [X3_PHASE_TAPS];
   logic signed [PRODUCT_W-1:0] product_i_r [  LANES] [X3_PHASE_TAPS];
   logic signed [PRODUCT_W-1:0] product_q_r [  LANES] [X3_PHASE_TAPS];
-  logic signed [ X3_SUM_W-1:0] half_i_r    [  LANES] [            2];
-  logic signed [ X3_SUM_W-1:0] half_q_r    [  LANES] [            2];
+  logic signed [ X3_SUM_W-1:0] half_i_r    [  LANES] [       HALVES];
+  logic signed [ X3_SUM_W-1:0] half_q_r    [  LANES] [       HALVES];
   logic signed [ X3_SUM_W-1:0] total_i_r   [  LANES];
   logic signed [ X3_SUM_W-1:0] total_q_r   [  LANES];
   crb_pair_t                   pair_nxt;
@@ -100,7 +101,7 @@ module crb_duc_x3
   // two levels, then the last level with the rounding constant
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
-      for (int h = 0; h < 2; h++) begin
+      for (int h = 0; h < HALVES; h++) begin
         half_i_r[l][h] <= (X3_SUM_W'(product_i_r[l][h*HALF_TAPS])
                          + X3_SUM_W'(product_i_r[l][h*HALF_TAPS+1]))
                         + (X3_SUM_W'(product_i_r[l][h*HALF_TAPS+2])

@@ -9,12 +9,14 @@ module crb_oc_farrow
     output logic                        o_sat
 );
 
+  localparam int PAIRS = FARROW_TAPS_USED / 2;
+
   typedef logic signed [PRODUCT_W-1:0] product_t;
 
   product_t  product_i_r[FARROW_TAPS_USED];
   product_t  product_q_r[FARROW_TAPS_USED];
-  crb_wide_t pair_i_r   [               2];
-  crb_wide_t pair_q_r   [               2];
+  crb_wide_t pair_i_r   [           PAIRS];
+  crb_wide_t pair_q_r   [           PAIRS];
   crb_iq_t   sample_nxt;
   logic      sat_nxt;
   crb_iq_t   sample_r;
@@ -30,7 +32,7 @@ module crb_oc_farrow
 
   // pair sums
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < 2; p++) begin
+    for (int p = 0; p < PAIRS; p++) begin
       pair_i_r[p] <= WIDE_W'(product_i_r[2*p]) + WIDE_W'(product_i_r[2*p+1]);
       pair_q_r[p] <= WIDE_W'(product_q_r[2*p]) + WIDE_W'(product_q_r[2*p+1]);
     end

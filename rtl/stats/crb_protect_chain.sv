@@ -26,6 +26,7 @@ module crb_protect_chain
   localparam int DELAY_CLOCKS = crb_dpd_pkg::DPD_LATENCY + 1;
   localparam int ACC_STAGE = POWER_LATENCY + 1;
   localparam int DECIDE_STAGES = 5;
+  localparam int COMPARE_STAGE = 4;
   localparam int PART_W = 16;
   localparam int PARTS = 3;
   localparam int PART_PRODUCT_W = PART_W + RATIO_W;
@@ -65,7 +66,7 @@ module crb_protect_chain
   logic                                     armed_r        [2:DECIDE_STAGES];
   logic              [    WINDOW_SUM_W-1:0] limit_scaled;
   logic              [    WINDOW_SUM_W-1:0] floor_scaled;
-  logic              [    WINDOW_SUM_W-1:0] out_hold_r     [            2:4];
+  logic              [    WINDOW_SUM_W-1:0] out_hold_r     [2:COMPARE_STAGE];
   logic              [  PART_PRODUCT_W-1:0] part_r         [          PARTS];
   logic              [  PART_PRODUCT_W-1:0] top_part_r;
   logic              [       LOW_SUM_W-1:0] low_sum_r;
@@ -213,13 +214,13 @@ module crb_protect_chain
     high_sum_r <= (PRODUCT_W - PART_W)'(low_sum_r[LOW_SUM_W-1:PART_W])
                 + ((PRODUCT_W - PART_W)'(top_part_r) << PART_W);
     low_bits_r <= low_sum_r[PART_W-1:0];
-    out_hold_r[4] <= out_hold_r[3];
+    out_hold_r[COMPARE_STAGE] <= out_hold_r[COMPARE_STAGE-1];
   end
 
   // compare 4096 x output sum with the product in two halves
   always_comb begin
     product    = {high_sum_r, low_bits_r};
-    out_scaled = PRODUCT_W'(out_hold_r[4]) << RATIO_FRAC_W;
+    out_scaled = PRODUCT_W'(out_hold_r[COMPARE_STAGE]) << RATIO_FRAC_W;
   end
 
   always_ff @(posedge i_clk) begin

@@ -45,7 +45,7 @@ module crb_stats
   } crb_stats_reg_t;
 
   // settings
-  logic           [               1:0] chain_r;
+  logic           [   CHAIN_SEL_W-1:0] chain_r;
   crb_stats_tap_t                      tap_r;
   logic                                dl_only_r;
   logic           [      LENGTH_W-1:0] length_r;

@@ -11,6 +11,7 @@ package crb_stats_pkg;
   // window statistics
   localparam int NUM_THRESH = 16;
   localparam int TAP_W = 2;
+  localparam int CHAIN_SEL_W = 2;
   localparam int LENGTH_W = 31;
   localparam int POWER_SUM_W = 64;
   localparam int HALF_SUM_W = POWER_SUM_W / 2;

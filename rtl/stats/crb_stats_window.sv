@@ -11,7 +11,7 @@ module crb_stats_window
     input  crb_stream_t                         i_dpd_out[NUM_CHAINS],
     input  logic                                i_start,
     input  logic                                i_abort,
-    input  logic           [               1:0] i_chain,
+    input  logic           [   CHAIN_SEL_W-1:0] i_chain,
     input  crb_stats_tap_t                      i_tap,
     input  logic                                i_dl_only,
     input  logic           [      LENGTH_W-1:0] i_length,
@@ -36,7 +36,7 @@ module crb_stats_window
 
   // window settings, copied at the start
   logic                                 run_r;
-  logic            [               1:0] chain_r;
+  logic            [   CHAIN_SEL_W-1:0] chain_r;
   crb_stats_tap_t                       tap_r;
   logic                                 dl_only_r;
   logic            [      LENGTH_W-1:0] last_index_r;

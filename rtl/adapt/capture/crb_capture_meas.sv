@@ -21,22 +21,25 @@ module crb_capture_meas
   localparam int ACC_SUM_W = SUM_W + CAP_SAMPLE_ADDR_W - 1;
   localparam int POWER_SHIFT = CAP_SAMPLE_ADDR_W;
   localparam int LEVEL_W = SAMPLE_W + 1;
+  localparam int PARTS = 2;
+  localparam int CLIP_PAIR_W = 2;
+  localparam int STAGES = 3;
 
   typedef logic [SQUARE_W-1:0] square_t;
   typedef logic [SQUARE_W:0] power_t;
 
-  square_t                       tx_square_r   [LANES] [2];
-  square_t                       obs_square_r  [LANES] [2];
+  square_t                       tx_square_r   [LANES] [PARTS];
+  square_t                       obs_square_r  [LANES] [PARTS];
   logic        [      LANES-1:0] clip_r;
   power_t                        tx_power_r    [LANES];
   power_t                        obs_power_r   [LANES];
-  logic        [            1:0] clip_pair_r;
+  logic        [CLIP_PAIR_W-1:0] clip_pair_r;
   logic        [      SUM_W-1:0] tx_pair_r;
   logic        [      SUM_W-1:0] obs_pair_r;
   power_t                        obs_max_r;
-  logic        [            1:0] clip_pair_d_r;
-  logic        [            3:1] valid_tx_r;
-  logic        [            3:1] valid_obs_r;
+  logic        [CLIP_PAIR_W-1:0] clip_pair_d_r;
+  logic        [       STAGES:1] valid_tx_r;
+  logic        [       STAGES:1] valid_obs_r;
 
   logic        [  ACC_SUM_W-1:0] tx_acc_r;
   logic        [  ACC_SUM_W-1:0] obs_acc_r;
@@ -66,7 +69,7 @@ module crb_capture_meas
       tx_power_r[l]  <= power_t'(tx_square_r[l][0]) + power_t'(tx_square_r[l][1]);
       obs_power_r[l] <= power_t'(obs_square_r[l][0]) + power_t'(obs_square_r[l][1]);
     end
-    clip_pair_r <= 2'(clip_r[0]) + 2'(clip_r[1]);
+    clip_pair_r <= CLIP_PAIR_W'(clip_r[0]) + CLIP_PAIR_W'(clip_r[1]);
   end
 
   // pair sums and pair peak
@@ -82,8 +85,8 @@ module crb_capture_meas
       valid_tx_r  <= '0;
       valid_obs_r <= '0;
     end else begin
-      valid_tx_r  <= {valid_tx_r[2:1], i_tx_valid};
-      valid_obs_r <= {valid_obs_r[2:1], i_obs_valid};
+      valid_tx_r  <= {valid_tx_r[STAGES-1:1], i_tx_valid};
+      valid_obs_r <= {valid_obs_r[STAGES-1:1], i_obs_valid};
     end
   end
 
@@ -95,10 +98,10 @@ module crb_capture_meas
       peak_r       <= '0;
       clip_count_r <= '0;
     end else begin
-      if (valid_tx_r[3]) begin
+      if (valid_tx_r[STAGES]) begin
         tx_acc_r <= tx_acc_r + ACC_SUM_W'(tx_pair_r);
       end
-      if (valid_obs_r[3]) begin
+      if (valid_obs_r[STAGES]) begin
         obs_acc_r    <= obs_acc_r + ACC_SUM_W'(obs_pair_r);
         clip_count_r <= clip_count_r + CAP_COUNT_W'(clip_pair_d_r);
         if (obs_max_r > peak_r) begin

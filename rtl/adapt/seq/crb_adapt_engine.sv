@@ -23,15 +23,15 @@ module crb_adapt_engine
     output crb_lut_wr_t  o_lut_wr,
 
     // observation port
-    input  logic [2*IQ_W-1:0] i_obs_tdata,
-    input  logic              i_obs_tvalid,
-    output logic              o_obs_tready,
-    input  logic [       1:0] i_sw_obs_chain_sel,
-    output logic [       1:0] o_obs_chain_sel,
+    input  logic [     2*IQ_W-1:0] i_obs_tdata,
+    input  logic                   i_obs_tvalid,
+    output logic                   o_obs_tready,
+    input  logic [CHAIN_IDX_W-1:0] i_sw_obs_chain_sel,
+    output logic [CHAIN_IDX_W-1:0] o_obs_chain_sel,
 
     // register blocks 0x8000 (index 0) and 0x9000 (index 1)
-    input  crb_reg_cmd_t i_reg_cmd[2],
-    output crb_reg_rsp_t o_reg_rsp[2],
+    input  crb_reg_cmd_t i_reg_cmd[EXT_ADAPT_BLOCKS],
+    output crb_reg_rsp_t o_reg_rsp[EXT_ADAPT_BLOCKS],
     output logic         o_irq,
 
     // capture regions of the memory port

@@ -38,6 +38,8 @@ module crb_lut_synth
   localparam logic signed [P_W:0] ROUND_HALF = (P_W + 1)'(8);
   localparam logic signed [ROUNDED_W-1:0] WORD_MAX = ROUNDED_W'(32767);
   localparam logic signed [ROUNDED_W-1:0] WORD_MIN = -ROUNDED_W'(32768);
+  localparam int PARTS = 2;
+  localparam int BASIS_DELAY = 3;
 
   localparam int SYNTH_STATE_W = 4;
 
@@ -63,32 +65,32 @@ module crb_lut_synth
   // coefficient conversion
   logic                                                   conv_issue;
   logic             [    BASIS_IDX_W-1:0]                 conv_index;
-  crb_basis_t                                             basis_delay_r  [3];
-  logic                                                   conv_valid     [2];
-  logic                                                   conv_sign      [2];
-  logic             [          MAG_W-1:0]                 conv_mag       [2];
-  logic signed      [           COEF_W:0]                 table_sum      [2];
-  logic signed      [         COEF_W-1:0]                 table_new      [2];
+  crb_basis_t                                             basis_delay_r  [BASIS_DELAY];
+  logic                                                   conv_valid     [      PARTS];
+  logic                                                   conv_sign      [      PARTS];
+  logic             [          MAG_W-1:0]                 conv_mag       [      PARTS];
+  logic signed      [           COEF_W:0]                 table_sum      [      PARTS];
+  logic signed      [         COEF_W-1:0]                 table_new      [      PARTS];
 
   // evaluation
-  logic             [   NUM_BRANCHES-1:0][    COEF_W-1:0] power_coef     [2] [ POWERS];
+  logic             [   NUM_BRANCHES-1:0][    COEF_W-1:0] power_coef     [      PARTS] [ POWERS];
   logic                                                   eval_valid_r;
   logic             [       BRANCH_W-1:0]                 eval_branch_r;
   logic             [            U_W-1:0]                 eval_u_r;
-  logic signed      [            P_W-1:0]                 eval_p_r       [2];
+  logic signed      [            P_W-1:0]                 eval_p_r       [      PARTS];
   logic             [     LUT_ADDR_W-1:0]                 entry_held;
-  logic                                                   step_valid     [2] [STEPS+1];
-  logic             [       BRANCH_W-1:0]                 step_branch    [2] [STEPS+1];
-  logic             [            U_W-1:0]                 step_u         [2] [STEPS+1];
-  logic signed      [            P_W-1:0]                 step_p         [2] [STEPS+1];
+  logic                                                   step_valid     [      PARTS] [STEPS+1];
+  logic             [       BRANCH_W-1:0]                 step_branch    [      PARTS] [STEPS+1];
+  logic             [            U_W-1:0]                 step_u         [      PARTS] [STEPS+1];
+  logic signed      [            P_W-1:0]                 step_p         [      PARTS] [STEPS+1];
 
   // rounding, saturation and collection
   logic                                                   round_valid_r;
   logic             [       BRANCH_W-1:0]                 round_branch_r;
-  logic signed      [      ROUNDED_W-1:0]                 round_r        [2];
+  logic signed      [      ROUNDED_W-1:0]                 round_r        [      PARTS];
   logic                                                   word_valid_r;
   logic             [       BRANCH_W-1:0]                 word_branch_r;
-  logic             [         WORD_W-1:0]                 word_r         [2];
+  logic             [         WORD_W-1:0]                 word_r         [      PARTS];
   logic                                                   word_sat_r;
   logic             [   NUM_BRANCHES-1:0][MEM_DATA_W-1:0] collect_r;
   logic             [   NUM_BRANCHES-1:0][MEM_DATA_W-1:0] collect_word;
@@ -161,7 +163,7 @@ module crb_lut_synth
   assign conv_issue = (state_r == SYNTH_SETUP) && (setup_count_r <= SETUP_COUNT_W'(BASIS_IDX_MAX));
   assign conv_index = setup_count_r;
 
-  for (genvar part = 0; part < 2; part++) begin : g_conv
+  for (genvar part = 0; part < PARTS; part++) begin : g_conv
     crb_sfloat_t    conv_value;
     crb_block_exp_t conv_exp;
 
@@ -203,12 +205,13 @@ module crb_lut_synth
 
   // gather per branch and power, saturating after each add
   // one table per part, so that synthesis keeps it as flip-flops and not as a memory
-  for (genvar part = 0; part < 2; part++) begin : g_gather
+  for (genvar part = 0; part < PARTS; part++) begin : g_gather
     crb_coef_table_t              table_r;
     logic signed     [COEF_W-1:0] current;
 
     always_comb begin
-      current = $signed(table_r[basis_delay_r[2].branch][basis_delay_r[2].power]);
+      current =
+          $signed(table_r[basis_delay_r[BASIS_DELAY-1].branch][basis_delay_r[BASIS_DELAY-1].power]);
       if (conv_sign[part])
         table_sum[part] = (COEF_W + 1)'(current) - $signed({2'b00, conv_mag[part]});
       else table_sum[part] = (COEF_W + 1)'(current) + $signed({2'b00, conv_mag[part]});
@@ -220,9 +223,9 @@ module crb_lut_synth
     always_ff @(posedge i_clk) begin
       if (state_r == SYNTH_IDLE) begin
         table_r <= '0;
-      end else if (conv_valid[part] && basis_delay_r[2].used
-          && (32'(basis_delay_r[2].branch) < NUM_BRANCHES)) begin
-        table_r[basis_delay_r[2].branch][basis_delay_r[2].power] <= table_new[part];
+      end else if (conv_valid[part] && basis_delay_r[BASIS_DELAY-1].used
+          && (32'(basis_delay_r[BASIS_DELAY-1].branch) < NUM_BRANCHES)) begin
+        table_r[basis_delay_r[BASIS_DELAY-1].branch][basis_delay_r[BASIS_DELAY-1].power] <= table_new[part];
       end
     end
 
@@ -247,13 +250,13 @@ module crb_lut_synth
   always_ff @(posedge i_clk) begin
     eval_branch_r <= branch_r;
     eval_u_r <= {entry_held, 1'b1};
-    for (int part = 0; part < 2; part++) begin
+    for (int part = 0; part < PARTS; part++) begin
       eval_p_r[part] <= P_W'($signed(power_coef[part][POWERS-1][branch_r]));
     end
   end
 
   // horner steps from power 6 down to 0
-  for (genvar part = 0; part < 2; part++) begin : g_eval
+  for (genvar part = 0; part < PARTS; part++) begin : g_eval
     assign step_valid[part][0]  = eval_valid_r;
     assign step_branch[part][0] = eval_branch_r;
     assign step_u[part][0]      = eval_u_r;
@@ -296,14 +299,14 @@ module crb_lut_synth
   always_ff @(posedge i_clk) begin
     round_branch_r <= step_branch[0][STEPS];
     word_branch_r  <= round_branch_r;
-    for (int part = 0; part < 2; part++) begin
+    for (int part = 0; part < PARTS; part++) begin
       round_r[part] <= ROUNDED_W'(((P_W + 1)'(step_p[part][STEPS]) + ROUND_HALF) >>> 4);
     end
   end
 
   always_ff @(posedge i_clk) begin
     word_sat_r <= 1'b0;
-    for (int part = 0; part < 2; part++) begin
+    for (int part = 0; part < PARTS; part++) begin
       if (round_r[part] > WORD_MAX) begin
         word_r[part] <= WORD_MAX[WORD_W-1:0];
         word_sat_r   <= 1'b1;

@@ -24,10 +24,11 @@ module crb_lut_synth_step
   localparam int PART_W = HALF_W + U_W + 1;
   localparam int SUM_W = P_W + U_W + 1;
   localparam logic [U_W-1:0] ROUND = U_W'(1) << (U_W - 1);
+  localparam int STAGES = 3;
 
-  logic                       valid_r  [3];
-  logic        [BRANCH_W-1:0] branch_r [3];
-  logic        [     U_W-1:0] u_r      [3];
+  logic                       valid_r  [STAGES];
+  logic        [BRANCH_W-1:0] branch_r [STAGES];
+  logic        [     U_W-1:0] u_r      [STAGES];
   logic        [  PART_W-1:0] low_1_r;
   logic signed [  PART_W-1:0] high_1_r;
   logic signed [   SUM_W-1:0] sum_2_r;
@@ -63,7 +64,7 @@ module crb_lut_synth_step
   // control pipe
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      for (int s = 0; s < 3; s++) valid_r[s] <= 1'b0;
+      for (int s = 0; s < STAGES; s++) valid_r[s] <= 1'b0;
     end else begin
       valid_r[0] <= i_valid;
       valid_r[1] <= valid_r[0];
@@ -80,9 +81,9 @@ module crb_lut_synth_step
     u_r[2]      <= u_r[1];
   end
 
-  assign o_valid  = valid_r[2];
-  assign o_branch = branch_r[2];
-  assign o_u      = u_r[2];
+  assign o_valid  = valid_r[STAGES-1];
+  assign o_branch = branch_r[STAGES-1];
+  assign o_u      = u_r[STAGES-1];
   assign o_p      = p_3_r;
 
 `ifndef SYNTHESIS

@@ -84,7 +84,7 @@ module crb_regs_adapt
   } crb_adapt_reg_t;
 
   // settings
-  logic [1:0] mode_r;
+  logic [MODE_W-1:0] mode_r;
   logic check_off_r;
   logic obs_override_r;
   logic reset_r;

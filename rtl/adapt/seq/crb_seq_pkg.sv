@@ -8,9 +8,10 @@ package crb_seq_pkg;
   localparam int LEAD_IN_TIMEOUT_W = 24;
 
   // sequencer modes
-  localparam logic [1:0] MODE_CONTINUOUS = 2'd0;
-  localparam logic [1:0] MODE_SINGLE = 2'd1;
-  localparam logic [1:0] MODE_CAPTURE = 2'd2;
+  localparam int MODE_W = 2;
+  localparam logic [MODE_W-1:0] MODE_CONTINUOUS = 2'd0;
+  localparam logic [MODE_W-1:0] MODE_SINGLE = 2'd1;
+  localparam logic [MODE_W-1:0] MODE_CAPTURE = 2'd2;
 
   // rejection reasons, also the counter index
   localparam int REASON_W = 4;
@@ -59,7 +60,7 @@ package crb_seq_pkg;
 
   // settings of block 0x8000
   typedef struct packed {
-    logic [1:0]                   mode;
+    logic [MODE_W-1:0]            mode;
     logic                         check_off;
     logic                         obs_override;
     logic [CAP_HOLDOFF_W-1:0]     holdoff;

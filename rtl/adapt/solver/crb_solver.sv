@@ -20,6 +20,9 @@ module crb_solver
 
   localparam int N = BASIS_MAX;
   localparam int IDX_W = BASIS_IDX_W;
+  localparam int COUNT_GROUP = 8;
+  localparam int COUNT_GROUPS = 3;
+  localparam int COUNT_PART_W = $clog2(COUNT_GROUP + 1);
 
   // control state
   logic            [BASIS_MAX-1:0] used_r;
@@ -58,13 +61,13 @@ module crb_solver
   );
 
   // used count and its reciprocal
-  logic        [      3:0] count_part_r[3];
-  logic        [IDX_W-1:0] count_r;
-  crb_sfloat_t             recip_r;
+  logic        [COUNT_PART_W-1:0] count_part_r[COUNT_GROUPS];
+  logic        [       IDX_W-1:0] count_r;
+  crb_sfloat_t                    recip_r;
 
   always_ff @(posedge i_clk) begin
-    for (int g = 0; g < 3; g++) begin
-      count_part_r[g] <= 4'($countones(used_r[8*g+:8]));
+    for (int g = 0; g < COUNT_GROUPS; g++) begin
+      count_part_r[g] <= COUNT_PART_W'($countones(used_r[COUNT_GROUP*g+:COUNT_GROUP]));
     end
     count_r <= IDX_W'(count_part_r[0]) + IDX_W'(count_part_r[1]) + IDX_W'(count_part_r[2]);
     recip_r <= count_recip(count_r);

@@ -25,6 +25,7 @@ module crb_solver_load
   localparam int SUM_W = ACC_W + 5;
   localparam int SUM_LOW_W = 26;
   localparam int SUM_HIGH_W = SUM_W - SUM_LOW_W;
+  localparam int SUM_LAST_DELAY = 2;
 
   typedef work_addr_t prob_diag_table_t[N];
 
@@ -228,12 +229,12 @@ module crb_solver_load
   assign o_cross_value.im = load_used ? conv_im : '0;
 
   // exact diagonal sum, the carry between its halves is registered
-  logic [ SUM_LOW_W-1:0] sum_low_r;
-  logic                  sum_carry_r;
-  logic [SUM_HIGH_W-1:0] sum_high_r;
-  logic [     ACC_W-1:0] sum_in;
-  logic [   SUM_LOW_W:0] sum_low;
-  logic [           1:0] sum_last_r;
+  logic [     SUM_LOW_W-1:0] sum_low_r;
+  logic                      sum_carry_r;
+  logic [    SUM_HIGH_W-1:0] sum_high_r;
+  logic [         ACC_W-1:0] sum_in;
+  logic [       SUM_LOW_W:0] sum_low;
+  logic [SUM_LAST_DELAY-1:0] sum_last_r;
 
   assign sum_in  = (load_in_valid && load_in_diag && i_used[load_in_a]) ? prob_data_r.re : '0;
   assign sum_low = {1'b0, sum_low_r} + {1'b0, sum_in[SUM_LOW_W-1:0]};
@@ -256,7 +257,9 @@ module crb_solver_load
     if (!i_rst_n) begin
       sum_last_r <= '0;
     end else begin
-      sum_last_r <= {sum_last_r[0], load_in_valid && load_in_diag && load_in_a == idx_t'(N - 1)};
+      sum_last_r <= {
+        sum_last_r[SUM_LAST_DELAY-2:0], load_in_valid && load_in_diag && load_in_a == idx_t'(N - 1)
+      };
     end
   end
 
@@ -268,7 +271,7 @@ module crb_solver_load
   ) u_conv_sum (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(sum_last_r[1]),
+      .i_valid(sum_last_r[SUM_LAST_DELAY-1]),
       .i_value({sum_high_r, sum_low_r}),
       .o_valid(sum_float_valid),
       .o_value(sum_float)

@@ -17,20 +17,21 @@ module crb_solver_rsqrt
   localparam int NEWTON_LATENCY = 10;
   localparam int LATENCY = 2 * NEWTON_LATENCY + 3;
   localparam int EXP_DEPTH = LATENCY - 1;
+  localparam int SEED_STAGES = 2;
   localparam logic [SF_EXP_W-1:0] EXP_HALF_SUM = SF_EXP_W'(190);
 
-  logic [     X_W-1:0] x_1_r;
-  logic [SF_EXP_W-1:0] exp_r        [EXP_DEPTH];
-  logic [     X_W-1:0] x_2_r;
-  logic [     Y_W-1:0] seed_2_r;
-  logic [         1:0] valid_r;
-  logic                first_valid;
-  logic [     X_W-1:0] first_x;
-  logic [     Y_W-1:0] first_y;
-  logic                second_valid;
-  logic [     Y_W-1:0] second_y;
-  logic [     X_W-1:0] second_x;
-  logic [SF_EXP_W-1:0] half_exp;
+  logic [        X_W-1:0] x_1_r;
+  logic [   SF_EXP_W-1:0] exp_r        [EXP_DEPTH];
+  logic [        X_W-1:0] x_2_r;
+  logic [        Y_W-1:0] seed_2_r;
+  logic [SEED_STAGES-1:0] valid_r;
+  logic                   first_valid;
+  logic [        X_W-1:0] first_x;
+  logic [        Y_W-1:0] first_y;
+  logic                   second_valid;
+  logic [        Y_W-1:0] second_y;
+  logic [        X_W-1:0] second_x;
+  logic [   SF_EXP_W-1:0] half_exp;
 
   // odd exponent keeps the significand, even doubles it, result exponent floor((380 - e) / 2)
   assign half_exp = {1'b0, i_exp[SF_EXP_W-1:1]} + SF_EXP_W'(i_exp[0]);
@@ -57,7 +58,7 @@ module crb_solver_rsqrt
     if (!i_rst_n) begin
       valid_r <= '0;
     end else begin
-      valid_r <= {valid_r[0], i_valid};
+      valid_r <= {valid_r[SEED_STAGES-2:0], i_valid};
     end
   end
 
@@ -68,7 +69,7 @@ module crb_solver_rsqrt
   ) u_first (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_valid(valid_r[1]),
+      .i_valid(valid_r[SEED_STAGES-1]),
       .i_x    (x_2_r),
       .i_y    (seed_2_r),
       .o_valid(first_valid),

@@ -42,18 +42,19 @@ module crb_solver_work
   localparam int BANK_W = 64;
   localparam int SIDE_W = CPX_W - BANK_W;
   localparam int BANKS = 3;
+  localparam int BANK_SEL_W = $clog2(BANKS);
 
   // working memory, upper bits in macros and the rest in a small array
-  logic                       work_we;
-  work_addr_t                 work_waddr;
-  crb_scomplex_t              work_wdata;
-  logic          [BANK_W-1:0] bank_rdata   [BANKS];
-  logic          [SIDE_W-1:0] side_rdata;
-  logic          [       1:0] bank_sel_r;
-  crb_scomplex_t              work_rdata_r;
-  work_addr_t                 work_raddr;
-  logic                       work_read;
-  logic                       work_write;
+  logic                           work_we;
+  work_addr_t                     work_waddr;
+  crb_scomplex_t                  work_wdata;
+  logic          [    BANK_W-1:0] bank_rdata   [BANKS];
+  logic          [    SIDE_W-1:0] side_rdata;
+  logic          [BANK_SEL_W-1:0] bank_sel_r;
+  crb_scomplex_t                  work_rdata_r;
+  work_addr_t                     work_raddr;
+  logic                           work_read;
+  logic                           work_write;
 
   assign work_raddr = i_work_raddr;
 
@@ -92,7 +93,7 @@ module crb_solver_work
   );
 
   always_ff @(posedge i_clk) begin
-    bank_sel_r   <= work_raddr[WORK_ADDR_W-1-:2];
+    bank_sel_r   <= work_raddr[WORK_ADDR_W-1-:BANK_SEL_W];
     work_rdata_r <= {bank_rdata[bank_sel_r], side_rdata};
   end
 
