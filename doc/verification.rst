@@ -1495,7 +1495,7 @@ Every unit below the top is timed with the netlists of all units below it linked
 Results
 ~~~~~~~
 
-Slack in ps at the slow (WC) and fast (BC) corners, 2.713 ns clock, after ``repair_design`` and before placement, measured by ``make synth``. Cells are the standard cells of the unit itself, without the units it instantiates. The full run was made on revision ``f7adb87`` with its 51 units. ``crb_cfr_cancel`` was then made a unit, so that the delay line of a CFR stage can be laid out, and ``make synth`` was run again. That run synthesized only the three cancellation units and the three stages, timed them and the chain again, and took the other figures over from the full run. ``make synth`` was run a third time on revision ``16c8aa7``, after the solver split, the lead-in time-out and the reset of the sequencer's iteration copies and of the AXI read beat. It synthesized again the units whose elaborated text changed (the sequencer, the adaptation registers, the solver and three of its arithmetic units, the AXI memory port, the engine, the chain, the CFR stages and the peak detector) and took the rest over. The table gives the summary of this third run: 6,856,099 standard cells and 337 macros over 54 units, worst setup +409.6 ps at WC, and the hold failures below unchanged. The engine's worst setup path now ends in the adaptation registers (+659.4 ps). Two units changed after that run. The CFR stage now drives its output stream from one process, which yosys proves equivalent to the synthesized text (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on each of the three elaborated stages), and the alignment unit now ignores a pass request that arrives with a start request. ``make synth`` of the released revision was run for those four units with every unit below them (``make -C syn`` with the stage and alignment ``timing.rpt`` targets). The stages map to 995 cells each against 991 with the same slack, and the alignment unit to 93,128 cells against 93,513 with +1024.5 ps of setup at WC against +1009.9 ps, so the design has 6,855,762 standard cells. The table gives these figures. The engine, the chain and the top above them were not timed again. Every other unit keeps its name, which is derived from its elaborated text, and so is the unit of the third run. The RTL was then changed for style only in the upconverter, the register blocks, the memory port, the alignment and capture units, the solver, the actuator, the conditioner and the statistics unit. ``make equiv`` proves each unit whose elaborated text changed equivalent to the unit of revision ``ea60c42`` that these figures describe (results under Equivalence below), so the figures stand for the released RTL.
+Slack in ps at the slow (WC) and fast (BC) corners, 2.713 ns clock, after ``repair_design`` and before placement, measured by ``make synth``. Cells are the standard cells of the unit itself, without the units it instantiates. The full run was made on revision ``f7adb87`` with its 51 units. ``crb_cfr_cancel`` was then made a unit, so that the delay line of a CFR stage can be laid out, and ``make synth`` was run again. That run synthesized only the three cancellation units and the three stages, timed them and the chain again, and took the other figures over from the full run. ``make synth`` was run a third time on revision ``16c8aa7``, after the solver split, the lead-in time-out and the reset of the sequencer's iteration copies and of the AXI read beat. It synthesized again the units whose elaborated text changed (the sequencer, the adaptation registers, the solver and three of its arithmetic units, the AXI memory port, the engine, the chain, the CFR stages and the peak detector) and took the rest over. The table gives the summary of this third run: 6,856,099 standard cells and 337 macros over 54 units, worst setup +409.6 ps at WC, and the hold failures below unchanged. The engine's worst setup path now ends in the adaptation registers (+659.4 ps). Two units changed after that run. The CFR stage now drives its output stream from one process, which yosys proves equivalent to the synthesized text (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on each of the three elaborated stages), and the alignment unit now ignores a pass request that arrives with a start request. ``make synth`` of the released revision was run for those four units with every unit below them (``make -C syn`` with the stage and alignment ``timing.rpt`` targets). The stages map to 995 cells each against 991 with the same slack, and the alignment unit to 93,128 cells against 93,513 with +1024.5 ps of setup at WC against +1009.9 ps, so the design has 6,855,762 standard cells. The table gives these figures. The engine, the chain and the top above them were not timed again. Every other unit keeps its name, which is derived from its elaborated text, and so is the unit of the third run. The RTL was then changed for style only in the upconverter, the register blocks, the memory port, the alignment and capture units, the solver, the actuator, the conditioner, the statistics unit and the CFR cancellation unit. ``make equiv`` proves each unit whose elaborated text changed equivalent to the unit of revision ``ea60c42`` that these figures describe (results under Equivalence below), so the figures stand for the released RTL.
 
 ==============================  =========  ========  ========  =======  ========  =======
 unit                            instances  cells     WC setup  WC hold  BC setup  BC hold
@@ -1530,7 +1530,7 @@ Synthesis of the 51 units of the full run took 99.8 minutes of run time in total
 Equivalence
 ~~~~~~~~~~~
 
-``make equiv`` compares the tree with revision ``ea60c42``, whose units the table above describes. Of the 54 units of the shipped design, 34 have the same elaborated text as in ``ea60c42`` and keep their names. The other 20 were proved equivalent to their synthesized text with ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the flattened unit, the units below it kept as black boxes: the top, the adaptation engine, ``crb_align``, ``crb_axi_mem``, ``crb_capture``, ``crb_corr_accum`` (unchanged source whose elaborated cells come out in another order), ``crb_dpd_actuator``, ``crb_dpd_mag``, ``crb_dpd_sum``, ``crb_duc``, ``crb_duc_carrier``, ``crb_oc_correct``, ``crb_oc_farrow``, ``crb_out_cond``, ``crb_regs``, ``crb_regs_adapt``, ``crb_regs_chain``, ``crb_stats``, ``crb_tx_chain`` and ``crb_solver``. Two units needed nets left out of the matching. In ``crb_align`` the fine-delay unit's radicand is an unpacked array in one text and a packed one in the other, so its bits cannot be matched by name. In ``crb_solver`` the complex MAC now negates with the package rule, which keeps a zero positive where the old text made it negative. The 27 nets and registers of the MAC and its four adders that carry that sign are listed in ``syn/equiv_unmatched.txt`` and the adders are inlined for the proof, so their sums are proved equal. Every port of both units and every other register are matched and proved. A style rework of the accumulator passed its tests but was not kept, because the flat proof did not close on it (known issues).
+``make equiv`` compares the tree with revision ``ea60c42``, whose units the table above describes. Of the 54 units of the shipped design, 28 have the same elaborated text as in ``ea60c42`` and keep their names. The other 26 were proved equivalent to their synthesized text with ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the flattened unit, the units below it kept as black boxes: the top, the adaptation engine, ``crb_align``, ``crb_axi_mem``, ``crb_capture``, the three variants of ``crb_cfr_cancel`` and the three CFR stages above them, ``crb_corr_accum`` (unchanged source whose elaborated cells come out in another order), ``crb_dpd_actuator``, ``crb_dpd_mag``, ``crb_dpd_sum``, ``crb_duc``, ``crb_duc_carrier``, ``crb_oc_correct``, ``crb_oc_farrow``, ``crb_out_cond``, ``crb_regs``, ``crb_regs_adapt``, ``crb_regs_chain``, ``crb_stats``, ``crb_tx_chain`` and ``crb_solver``. The cancellation units differ from the synthesized text only in the generated name of an unnamed block, and the stages only in the names of those children. The upconverter units saturate with one package function in place of four local ones. Two units needed nets left out of the matching. In ``crb_align`` the fine-delay unit's radicand is an unpacked array in one text and a packed one in the other, so its bits cannot be matched by name. In ``crb_solver`` the complex MAC now negates with the package rule, which keeps a zero positive where the old text made it negative. The 27 nets and registers of the MAC and its four adders that carry that sign are listed in ``syn/equiv_unmatched.txt`` and the adders are inlined for the proof, so their sums are proved equal. Every port of both units and every other register are matched and proved. A style rework of the accumulator passed its tests but was not kept, because the flat proof did not close on it (known issues).
 
 Known failures
 ~~~~~~~~~~~~~~

@@ -3,6 +3,7 @@
 
 import argparse
 import concurrent.futures
+import hashlib
 import re
 import subprocess
 import sys
@@ -94,8 +95,10 @@ def gate_text(path, unit, pairs):
 def prove(old_path, new_path, old, new, pairs, work, seq, renames, unmatched, inline, timeout):
     gate = work / f'{new}.gate.rtlil'
     log = work / f'{new}.log'
-    # unit names carry the hash of their text, so a proof of the same pair stands
-    done = work / f'{new}.{old}.proven'
+    # unit names carry the hash of their text, so a proof of the same pair stands; the top's name
+    # does not, so its proof is kept under the hash of its text
+    key = new if '__' in new else f'{new}.{hashlib.sha1(new_path.read_bytes()).hexdigest()[:10]}'
+    done = work / f'{key}.{old}.proven'
     if done.exists():
         return True, done.read_text().strip() + ' (earlier run)', (work / f'{new}.blacklist').read_text().split()
     gate.write_text(gate_text(new_path, new, pairs))
