@@ -73,13 +73,16 @@ module crb_axi_mem
   localparam logic [AXI_REGION_W-1:0] REGION_TX_CAPTURE = 4'h2;
   localparam logic [AXI_REGION_W-1:0] REGION_OBS_CAPTURE = 4'h3;
 
-  typedef enum logic [1:0] {
+  localparam int UNIT_W = 2;
+  localparam int STATE_W = 6;
+
+  typedef enum logic [UNIT_W-1:0] {
     UNIT_LUT,
     UNIT_PULSE,
     UNIT_CAPTURE
   } crb_axi_unit_t;
 
-  typedef enum logic [5:0] {
+  typedef enum logic [STATE_W-1:0] {
     ST_IDLE  = 6'b000001,
     ST_AW    = 6'b000010,
     ST_AR    = 6'b000100,
@@ -461,7 +464,9 @@ module crb_axi_mem
   assign o_rlast = o_rvalid && fifo_r[fifo_rd_r].last;
 
 `ifndef SYNTHESIS
-  logic [        1:0] open_bursts_r;
+  localparam int OPEN_BURSTS_W = 2;
+
+  logic [OPEN_BURSTS_W-1:0] open_bursts_r;
   logic [BEATS_W-1:0] r_beats_left_r;
 
   always_ff @(posedge i_clk) begin
@@ -469,8 +474,8 @@ module crb_axi_mem
       open_bursts_r  <= '0;
       r_beats_left_r <= '0;
     end else begin
-      open_bursts_r <= open_bursts_r + 2'(aw_handshake || ar_handshake)
-                     - 2'(b_handshake || (r_handshake && o_rlast));
+      open_bursts_r <= open_bursts_r + OPEN_BURSTS_W'(aw_handshake || ar_handshake)
+                     - OPEN_BURSTS_W'(b_handshake || (r_handshake && o_rlast));
       if (ar_handshake) r_beats_left_r <= BEATS_W'(i_arlen) + 1'b1;
       else if (r_handshake) r_beats_left_r <= r_beats_left_r - 1'b1;
     end
@@ -549,7 +554,7 @@ module crb_axi_mem
   else $error("crb_axi_mem: write response changed before bready");
 
   a_one_burst :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_bursts_r <= 2'd1)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) open_bursts_r <= OPEN_BURSTS_W'(1))
   else $error("crb_axi_mem: more than one burst open");
 
   a_one_response :

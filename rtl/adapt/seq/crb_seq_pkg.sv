@@ -8,9 +8,10 @@ package crb_seq_pkg;
   localparam int LEAD_IN_TIMEOUT_W = 24;
 
   // sequencer modes
-  localparam logic [1:0] MODE_CONTINUOUS = 2'd0;
-  localparam logic [1:0] MODE_SINGLE = 2'd1;
-  localparam logic [1:0] MODE_CAPTURE = 2'd2;
+  localparam int MODE_W = 2;
+  localparam logic [MODE_W-1:0] MODE_CONTINUOUS = 2'd0;
+  localparam logic [MODE_W-1:0] MODE_SINGLE = 2'd1;
+  localparam logic [MODE_W-1:0] MODE_CAPTURE = 2'd2;
 
   // rejection reasons, also the counter index
   localparam int REASON_W = 4;
@@ -27,7 +28,9 @@ package crb_seq_pkg;
   localparam logic [REASON_W-1:0] REASON_OVERFLOW = 4'd9;
 
   // sequencer states, the values read in CRB_ADAPT_STATUS.STATE
-  typedef enum logic [3:0] {
+  localparam int SEQ_STATE_W = 4;
+
+  typedef enum logic [SEQ_STATE_W-1:0] {
     SEQ_IDLE       = 4'd0,
     SEQ_SETTLE     = 4'd1,
     SEQ_LEAD_IN    = 4'd2,
@@ -45,7 +48,9 @@ package crb_seq_pkg;
   } crb_seq_state_t;
 
   // step whose done pulse the check clock follows
-  typedef enum logic [2:0] {
+  localparam int SEQ_STEP_W = 3;
+
+  typedef enum logic [SEQ_STEP_W-1:0] {
     STEP_CAPTURE,
     STEP_ALIGN,
     STEP_ACCUM,
@@ -55,7 +60,7 @@ package crb_seq_pkg;
 
   // settings of block 0x8000
   typedef struct packed {
-    logic [1:0]                   mode;
+    logic [MODE_W-1:0]            mode;
     logic                         check_off;
     logic                         obs_override;
     logic [CAP_HOLDOFF_W-1:0]     holdoff;
