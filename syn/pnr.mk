@@ -8,8 +8,20 @@ PNR_TIME_LIMIT ?= 14400
 PNR_DEADLINE ?=
 PNR_MEMORY_KB ?= 18000000
 
+# floorplan rule of pnr_scope.py
+PNR_UTILIZATION ?= 45
+PNR_MACRO_CHANNEL ?= 5
+PNR_MACRO_HALO := $(firstword $(shell sed -n 's/^export MACRO_PLACE_HALO *= *//p' $(SYN_DIR)/config.mk))
+PNR_CORE_MARGIN := 2
+# two tracks of M4 and M5, the pin placer's default spacing
+PNR_PIN_PITCH := 0.096
+PNR_PIN_ROOM := 1.25
+# BUFx2_ASAP7_75t_R, which the flow puts on every port bit
+PNR_PORT_BUFFER_AREA := 0.0729
+
 # the flow's own rules are serial, so the flow runs without the jobserver and -k of an outer make -j
-PNR_FLOW := env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/pnr_config.mk NUM_CORES=$(NUM_CORES)
+PNR_FLOW := env -u MAKEFLAGS -u MFLAGS $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(SYN_DIR)/pnr_config.mk NUM_CORES=$(NUM_CORES) \
+  PNR_FLOORPLANS=$(abspath $(PNR_BUILD))/floorplan
 PNR_SUMMARY := python3 $(SYN_DIR)/pnr_summary.py --build $(PNR_BUILD) --scope $(PNR_BUILD)/scope.json
 
 .PHONY: pnr pnr-summary
@@ -18,7 +30,11 @@ PNR_SUMMARY := python3 $(SYN_DIR)/pnr_summary.py --build $(PNR_BUILD) --scope $(
 $(PNR_BUILD)/scope.mk: $(NETLISTS) $(HIER)/units.mk $(SYN_DIR)/pnr_scope.py FORCE
 	mkdir -p $(PNR_BUILD)
 	python3 $(SYN_DIR)/pnr_scope.py --hier $(HIER) --build $(BUILD) --max-cells $(PNR_MAX_CELLS) \
-	  --cut $(PNR_CUT) --out $(PNR_BUILD)
+	  --cut $(PNR_CUT) --out $(PNR_BUILD) --lef-dir $(FLOW_HOME)/platforms/asap7/lef --utilization $(PNR_UTILIZATION) \
+	  --macro-halo $(PNR_MACRO_HALO) --macro-channel $(PNR_MACRO_CHANNEL) --pin-pitch $(PNR_PIN_PITCH) \
+	  --pin-room $(PNR_PIN_ROOM) --port-buffer-area $(PNR_PORT_BUFFER_AREA) --core-margin $(PNR_CORE_MARGIN)
+
+$(PNR_BUILD)/floorplan/%.mk: $(PNR_BUILD)/scope.mk ;
 
 ifneq ($(filter pnr,$(MAKECMDGOALS)),)
 include $(PNR_BUILD)/scope.mk
@@ -38,7 +54,7 @@ pnr-summary:
 # A failed or stopped run still writes its status, so that the summary lists every unit. A run is not
 # started with less than a minute left before PNR_DEADLINE.
 $(PNR_BUILD)/%/status.txt: $(BUILD)/%/netlist.v $$(foreach unit,$$(HIER_BELOW_$$*),$(BUILD)/$$(unit)/netlist.v) \
-  $(SYN_DIR)/pnr_config.mk $(SYN_DIR)/config.mk $(SYN_DIR)/pnr.sdc $$(if $$(PNR_REMOVE_$$*),$(SYN_DIR)/pnr_cut.tcl)
+  $(PNR_BUILD)/floorplan/%.mk $(SYN_DIR)/pnr_config.mk $(SYN_DIR)/config.mk $(SYN_DIR)/pnr.sdc $$(if $$(PNR_REMOVE_$$*),$(SYN_DIR)/pnr_cut.tcl)
 	limit=$(PNR_TIME_LIMIT); \
 	if [ -n "$(PNR_DEADLINE)" ]; then \
 	  left=$$(( $$(date -d "$(PNR_DEADLINE)" +%s) - $$(date +%s) )); \

@@ -3,20 +3,20 @@ include $(PNR_SYN_DIR)config.mk
 
 export SDC_FILE = $(abspath $(PNR_SYN_DIR)pnr.sdc)
 
-# low enough that the tallest macro (fakeram7_256x32, 42 um) and its halo fit the smallest unit
-export CORE_UTILIZATION = 15
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
-export PLACE_DENSITY = 0.5
+# core and die of the unit, sized by pnr_scope.py from its synthesis statistics, its macros and its pins
+ifeq ($(wildcard $(PNR_FLOORPLANS)/$(DESIGN_NAME).mk),)
+$(error no floorplan for $(DESIGN_NAME) in PNR_FLOORPLANS ($(PNR_FLOORPLANS)))
+endif
+include $(PNR_FLOORPLANS)/$(DESIGN_NAME).mk
+export CORE_UTILIZATION =
 
-# every unit in scope has over 400 ps of setup slack before placement, and at 15 % utilization routing
-# sees no congestion, so the timing- and routability-driven passes of global placement only cost run time
-export GPL_TIMING_DRIVEN = 0
-export GPL_ROUTABILITY_DRIVEN = 0
+# above the utilization of every unit after timing repair, which adds about a tenth to the cell area
+export PLACE_DENSITY = 0.62
 
-# pins one track apart, because crb_adapt_seq has more pins (3,223) than two-track spacing fits on the
-# perimeter of its core at this utilization (2,588)
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+# Routability-driven placement spreads congested bins in the dense cores, and timing-driven placement keeps
+# short the long paths that failed setup in the sparse cores of the earlier rule (crb_stats, crb_regs_adapt).
+export GPL_TIMING_DRIVEN = 1
+export GPL_ROUTABILITY_DRIVEN = 1
 
 # repair hold past zero, because the repair sees estimated parasitics and routing took up to 11 ps off
 # the hold slack of input to macro pin paths at BC

@@ -86,17 +86,29 @@ A unit made of one memory macro and nothing else is not a layout unit. It has no
 
 `pnr_scope.py` also stops when a unit's netlist and the split disagree on the units below it, which is how a parent netlist left over from an earlier split shows.
 
+### Floorplan
+
+Every unit is laid out on a square core sized for that unit. `pnr_scope.py` computes the side of each core from the synthesis statistics of the unit and of every unit below it, and writes the core and die corners (`CORE_AREA`, `DIE_AREA`, with 2 um between the core and die edges) to `floorplan/<unit>.mk` in `PNR_BUILD`, which `pnr_config.mk` reads for the unit being run. The side is the largest of the three figures below.
+
+| figure | rule | reason |
+| --- | --- | --- |
+| area | the standard cell area at `PNR_UTILIZATION` (45 %) plus, for every macro, its width and height each enlarged by its halo on both sides (2 um, `MACRO_PLACE_HALO`) and by a channel of `PNR_MACRO_CHANNEL` (5 um) | buffering and timing repair add about a tenth to the synthesis area, so the cells end near 50 %, a usual density for ASAP7 routing, and the halo and channel leave the macro pins room for their wires and buffers |
+| macros | the enlarged macros fit in rows across the core, tallest first and without rotation | the area alone does not make a core tall enough for a 42 um or 166.6 um macro, nor for two rows of capture buffers |
+| pins | the perimeter holds every port bit two tracks apart (0.096 um on M4 and M5, the pin placer's default) with a quarter to spare | the corners and the M5 power stripes take some positions, and a unit with many ports and few cells (`crb_adapt_seq`, 3,223 pins) would otherwise not place its pins |
+
+A unit laid out without some of its children (`PNR_CUT`) counts the ports of each removed instance, less its clock, as pins of its own. The utilization reported after layout counts macros and cells together, so a unit whose core is set by its macros or pins shows less than 45 %. A core that follows its cells keeps detailed routing memory and run time in proportion to the logic, where the earlier rule of one utilization for every unit (15 %, set so that the tallest `fakeram7_256x32` fitted the smallest unit that holds one) left the units without macros about three times larger than needed and lengthened their wires.
+
 ### Settings
 
 Every unit is run from the same `pnr_config.mk` and `pnr.sdc`. The config includes `config.mk`, so the platform, corners, macro views and halo are those of synthesis, and adds the layout settings below.
 
 | variable | value | reason |
 | --- | --- | --- |
-| `CORE_UTILIZATION` | 15 % | the tallest macro (`fakeram7_256x32`, 8.36 x 42 um) and its halo must fit the core of the smallest unit that holds one |
-| `CORE_ASPECT_RATIO`, `CORE_MARGIN` | 1, 2 um | |
-| `PLACE_DENSITY` | 0.5 | |
-| `GPL_TIMING_DRIVEN`, `GPL_ROUTABILITY_DRIVEN` | 0, 0 | every unit in scope has over 400 ps of setup slack before placement, and at 15 % utilization routing sees no congestion, so these passes of global placement only cost run time |
-| `PLACE_PINS_ARGS` | `-min_distance 1 -min_distance_in_tracks` | `crb_adapt_seq` has 3,223 pins, and its core perimeter at this utilization has 2,588 positions at the default spacing of two tracks |
+| `CORE_AREA`, `DIE_AREA` | per unit, as under Floorplan | `CORE_UTILIZATION` is left empty, because the flow takes one floorplan method only |
+| `PLACE_DENSITY` | 0.62 | above the cell density of every unit after timing repair |
+| `GPL_TIMING_DRIVEN` | 1 | the long counter and register paths of `crb_stats` and `crb_regs_adapt` missed setup after placement in sparse cores, and timing-driven placement keeps such paths short |
+| `GPL_ROUTABILITY_DRIVEN` | 1 | at 45 to 50 % the lower metal layers of ASAP7 can congest, and routability-driven placement spreads the congested bins before global route |
+| `PLACE_PINS_ARGS` | not set (two tracks) | pins one track apart left a metal spacing violation between two neighbouring M4 pins at the core edge of `crb_timing`, which two-track spacing avoids, so the core is sized for the pins instead |
 | `HOLD_SLACK_MARGIN` | 25 ps | hold is repaired against estimated parasitics, and after detailed routing the BC hold slack of input to macro pin paths fell by up to 11 ps (10 ps before) |
 | `SETUP_SLACK_MARGIN` | 0 | |
 
@@ -121,12 +133,14 @@ After finishing, `pnr_report.tcl` loads the final database, reads the extracted 
 | `PNR_TIME_LIMIT` | wall-clock limit of one unit's flow run in seconds (14400); a stopped run is listed with the last stage it completed |
 | `PNR_DEADLINE` | a time of day (as `date -d` reads it) by which every run is stopped; each run's limit is shortened to the time left, and a run is not started with less than a minute left |
 | `PNR_MEMORY_KB` | address-space limit per flow run |
+| `PNR_UTILIZATION`, `PNR_MACRO_CHANNEL` | standard cell utilization (45 %) and macro channel (5 um) of the floorplan rule |
 
 A finished unit is not run again while its inputs are unchanged, and a failed or stopped one is not either. Remove the unit's folder in `PNR_BUILD` to repeat its run. The flow's own rules must run one after the other, so the flow is started without the jobserver of the outer make, and `make -j2 pnr` runs two units at a time, each with `NUM_CORES` threads. Two of the largest units in scope together exceed the memory of this machine, so those are run one at a time (`PNR_MODULES`).
 
 | file in `PNR_BUILD` | content |
 | --- | --- |
-| `scope.json`, `scope.mk` | every unit with its cells and macros including the units below it, whether it is in scope, and the instances left out of it |
+| `scope.json`, `scope.mk` | every unit with its cells, cell area, macros and pins including the units below it, its core, whether it is in scope, and the instances left out of it |
+| `floorplan/<unit>.mk` | core and die area of each unit in scope |
 | `summary.txt` | output of the summary |
 | `<unit>/status.txt` | exit status of the flow run (124 when it was stopped at the time limit) and the limit it ran with |
 | `<unit>/cut.v` | the netlist without the left-out instances (units named in `PNR_CUT` only) |
