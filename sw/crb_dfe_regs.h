@@ -96,14 +96,28 @@
 #define CRB_CFR_WINDOW_MIN          2u
 #define CRB_CFR_WINDOW_MAX          16u
 
-/* predistortion branch delays: shadow set and active set, branch b */
+/* predistortion branch settings: shadow set and active set, branch b */
 #define CRB_CH_DPD_TAP(b)           (0x0c0u + 0x4u * (b))
 #define CRB_CH_DPD_TAP_ACTIVE(b)    (0x100u + 0x4u * (b))
 
+/* fields of CRB_CH_DPD_TAP, CRB_CH_DPD_TAP_ACTIVE and CRB_ADAPT_TAP */
 #define CRB_DPD_TAP_MEM_SHIFT       0
 #define CRB_DPD_TAP_MEM_MASK        0x3u
 #define CRB_DPD_TAP_LAG_SHIFT       4
 #define CRB_DPD_TAP_LAG_MASK        0x7u
+#define CRB_DPD_TAP_SOURCE_SHIFT    8
+#define CRB_DPD_TAP_SOURCE_MASK     0x3u
+#define CRB_DPD_TAP_INDEX_SHIFT     12
+#define CRB_DPD_TAP_INDEX_MASK      0x3u
+
+#define CRB_DPD_SOURCE_U            0u
+#define CRB_DPD_SOURCE_A            1u
+#define CRB_DPD_SOURCE_B            2u
+
+#define CRB_DPD_INDEX_U             0u
+#define CRB_DPD_INDEX_A             1u
+#define CRB_DPD_INDEX_B             2u
+#define CRB_DPD_INDEX_JOINT         3u
 
 /* output conditioner */
 #define CRB_CH_OC_DELAY             0x140u

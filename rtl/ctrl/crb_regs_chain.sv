@@ -65,6 +65,22 @@ module crb_regs_chain
   localparam logic [CAR_GAIN_W-1:0] CAR_GAIN_UNITY = 16'h4000;
   localparam logic signed [OC_COEF_W-1:0] OC_COEF_UNITY = 16'h4000;
 
+  // branch settings in CRB_CH_DPD_TAP and CRB_CH_DPD_TAP_ACTIVE
+  localparam int TAP_LAG_LSB = 4;
+  localparam int TAP_SOURCE_LSB = 8;
+  localparam int TAP_INDEX_LSB = 12;
+  localparam int TAP_FIELD_W = 2;
+
+  function automatic logic [APB_DATA_W-1:0] tap_image(input crb_dpd_tap_t tap);
+    logic [APB_DATA_W-1:0] image;
+    image = '0;
+    image[DPD_MEM_DELAY_W-1:0] = tap.mem_delay;
+    image[TAP_LAG_LSB+:DPD_LAG_W] = tap.lag;
+    image[TAP_SOURCE_LSB+:TAP_FIELD_W] = tap.source;
+    image[TAP_INDEX_LSB+:TAP_FIELD_W] = tap.index;
+    return image;
+  endfunction
+
   // underflow bits of carriers that exist
   localparam logic [CHAIN_IRQ_W-1:0] IRQ_IMPLEMENTED = {
     {(CHAIN_IRQ_W - IRQ_DAC_DROP) {1'b1}}, IRQ_DAC_DROP'((1 << NUM_CARRIERS) - 1)
@@ -116,6 +132,7 @@ module crb_regs_chain
   logic            [   CHAIN_IRQ_W-1:0] w1c_mask;
   logic            [  CFR_WINDOW_W-1:0] window_new;
   logic            [     DPD_LAG_W-1:0] lag_new;
+  logic            [   TAP_FIELD_W-1:0] source_new;
   logic            [OC_RAMP_LOG2_W-1:0] ramp_new;
   logic                                 action;
   logic            [   CHAIN_IRQ_W-1:0] irq_enable_new;
@@ -245,9 +262,8 @@ module crb_regs_chain
       REG_DPD_TAP, REG_DPD_TAP_ACTIVE: begin
         for (int b = 0; b < NUM_BRANCHES; b++) begin
           if (32'(index) == b) begin
-            if (kind == REG_DPD_TAP)
-              current = {25'd0, dpd_tap_r[b].lag, 2'd0, dpd_tap_r[b].mem_delay};
-            else current = {25'd0, i_dpd_tap_active[b].lag, 2'd0, i_dpd_tap_active[b].mem_delay};
+            if (kind == REG_DPD_TAP) current = tap_image(dpd_tap_r[b]);
+            else current = tap_image(i_dpd_tap_active[b]);
           end
         end
       end
@@ -286,21 +302,26 @@ module crb_regs_chain
     w1c_mask = CHAIN_IRQ_W'(strb_mask(i_cmd.strb));
     action = i_cmd.strb[0] && i_cmd.wdata[0];
 
-    // range checks on the merged field, all in byte lane 0
+    // range checks on the merged field, the branch source in byte lane 1 and the others in lane 0
     window_new = cfr_window_r[0];
     for (int s = 0; s < NUM_STAGES; s++) begin
       if (32'(index) == s) window_new = cfr_window_r[s];
     end
     lag_new = dpd_tap_r[0].lag;
+    source_new = dpd_tap_r[0].source;
     for (int b = 0; b < NUM_BRANCHES; b++) begin
-      if (32'(index) == b) lag_new = dpd_tap_r[b].lag;
+      if (32'(index) == b) begin
+        lag_new = dpd_tap_r[b].lag;
+        source_new = dpd_tap_r[b].source;
+      end
     end
     ramp_new = oc_cfg_r.ramp_log2;
     if (i_cmd.strb[0]) begin
       window_new = i_cmd.wdata[CFR_WINDOW_W-1:0];
-      lag_new = i_cmd.wdata[4+:DPD_LAG_W];
+      lag_new = i_cmd.wdata[TAP_LAG_LSB+:DPD_LAG_W];
       ramp_new = i_cmd.wdata[OC_RAMP_LOG2_W-1:0];
     end
+    if (i_cmd.strb[1]) source_new = i_cmd.wdata[TAP_SOURCE_LSB+:TAP_FIELD_W];
 
     plan_reg = (kind == REG_PLAN_ARM) || (kind == REG_CAR_CTRL) || (kind == REG_CAR_FREQ)
              || (kind == REG_CAR_PHASE) || (kind == REG_CFR_THRESH);
@@ -310,7 +331,7 @@ module crb_regs_chain
       REG_CFR_CTRL:
       range_bad = (window_new < CFR_WINDOW_W'(CFR_WINDOW_MIN))
                 || (window_new > CFR_WINDOW_W'(CFR_WINDOW_MAX));
-      REG_DPD_TAP: range_bad = !dpd_lag_in_range(lag_new);
+      REG_DPD_TAP: range_bad = !dpd_lag_in_range(lag_new) || !dpd_source_valid(source_new);
       REG_OC_RAMP: range_bad = ramp_new > OC_RAMP_LOG2_W'(OC_RAMP_LOG2_MAX);
       default: range_bad = 1'b0;
     endcase
@@ -348,8 +369,7 @@ module crb_regs_chain
           apply_write({23'd0, cfr_bypass_r[s], 3'd0, cfr_window_r[s]}, i_cmd.wdata, i_cmd.strb);
     end
     for (int b = 0; b < NUM_BRANCHES; b++) begin
-      dpd_tap_new[b] = apply_write({25'd0, dpd_tap_r[b].lag, 2'd0, dpd_tap_r[b].mem_delay},
-                                   i_cmd.wdata, i_cmd.strb);
+      dpd_tap_new[b] = apply_write(tap_image(dpd_tap_r[b]), i_cmd.wdata, i_cmd.strb);
     end
     oc_gain_new = OC_COEF_W'(apply_write({16'd0, oc_cfg_r.gain}, i_cmd.wdata, i_cmd.strb));
     oc_iq_i_new = apply_write({oc_cfg_r.iq_iq, oc_cfg_r.iq_ii}, i_cmd.wdata, i_cmd.strb);
@@ -412,7 +432,9 @@ module crb_regs_chain
           for (int b = 0; b < NUM_BRANCHES; b++) begin
             if (32'(index) == b) begin
               dpd_tap_r[b].mem_delay <= dpd_tap_new[b][DPD_MEM_DELAY_W-1:0];
-              dpd_tap_r[b].lag <= dpd_tap_new[b][4+:DPD_LAG_W];
+              dpd_tap_r[b].lag <= dpd_tap_new[b][TAP_LAG_LSB+:DPD_LAG_W];
+              dpd_tap_r[b].source <= crb_dpd_source_e'(dpd_tap_new[b][TAP_SOURCE_LSB+:TAP_FIELD_W]);
+              dpd_tap_r[b].index <= crb_dpd_index_e'(dpd_tap_new[b][TAP_INDEX_LSB+:TAP_FIELD_W]);
             end
           end
         end
@@ -654,6 +676,12 @@ module crb_regs_chain
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     write_en && (kind == REG_DPD_TAP) |-> !i_swap_pending && !swap_req_r)
   else $error("crb_regs_chain: branch delays written while a swap was pending");
+
+  for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_tap_check
+    a_tap_source_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) dpd_source_valid(dpd_tap_r[b].source))
+    else $error("crb_regs_chain: branch %0d holds signal source 3", b);
+  end
 
   // verilog_format: off
   // plan lock and chain reset

@@ -52,9 +52,13 @@ module crb_accum_basis
     crb_basis_t                   entry;
     crb_dpd_tap_t                 tap;
     logic signed  [DPD_LAG_W-1:0] lag;
+    logic                         unused_sources;
 
     assign entry = i_cfg.basis[j];
-    assign tap   = (int'(entry.branch) < NUM_BRANCHES_MAX) ? i_cfg.tap[entry.branch] : '0;
+    assign tap = (int'(entry.branch) < NUM_BRANCHES_MAX) ? i_cfg.tap[entry.branch] : '0;
+
+    // the fit forms every basis function from v and abs(v) until the band basis is built
+    assign unused_sources = ^{tap.source, tap.index};
 
     always_comb begin
       lag = tap.lag;

@@ -22,6 +22,10 @@ module crb_regs_basis
 
   localparam int INDEX_W = 5;
   localparam int GMP_BRANCHES = 4;
+  localparam int TAP_LAG_LSB = 4;
+  localparam int TAP_SOURCE_LSB = 8;
+  localparam int TAP_INDEX_LSB = 12;
+  localparam int TAP_FIELD_W = 2;
 
   typedef enum logic [1:0] {
     BREG_NONE,
@@ -45,19 +49,20 @@ module crb_regs_basis
     return entry;
   endfunction
 
-  crb_basis_t     [ BASIS_MAX-1:0] basis_r;
-  crb_dpd_tap_t                    tap_r      [NUM_BRANCHES];
-  crb_reg_rsp_t                    rsp_r;
+  crb_basis_t     [  BASIS_MAX-1:0] basis_r;
+  crb_dpd_tap_t                     tap_r      [NUM_BRANCHES];
+  crb_reg_rsp_t                     rsp_r;
 
-  crb_basis_reg_t                  kind;
-  logic           [   INDEX_W-1:0] index;
-  logic                            imag;
-  logic           [APB_DATA_W-1:0] current;
-  logic           [  BRANCH_W-1:0] branch_new;
-  logic           [ DPD_LAG_W-1:0] lag_new;
-  logic                            refused;
-  logic                            access_err;
-  logic                            write_en;
+  crb_basis_reg_t                   kind;
+  logic           [    INDEX_W-1:0] index;
+  logic                             imag;
+  logic           [ APB_DATA_W-1:0] current;
+  logic           [   BRANCH_W-1:0] branch_new;
+  logic           [  DPD_LAG_W-1:0] lag_new;
+  logic           [TAP_FIELD_W-1:0] source_new;
+  logic                             refused;
+  logic                             access_err;
+  logic                             write_en;
 
   // address decode
   always_comb begin
@@ -90,7 +95,12 @@ module crb_regs_basis
       end
       BREG_TAP: begin
         for (int b = 0; b < NUM_BRANCHES; b++) begin
-          if (32'(index) == b) current = {25'd0, tap_r[b].lag, 2'd0, tap_r[b].mem_delay};
+          if (32'(index) == b) begin
+            current[DPD_MEM_DELAY_W-1:0] = tap_r[b].mem_delay;
+            current[TAP_LAG_LSB+:DPD_LAG_W] = tap_r[b].lag;
+            current[TAP_SOURCE_LSB+:TAP_FIELD_W] = tap_r[b].source;
+            current[TAP_INDEX_LSB+:TAP_FIELD_W] = tap_r[b].index;
+          end
         end
       end
       BREG_COEF: begin
@@ -104,16 +114,18 @@ module crb_regs_basis
 
   // write merge and refusals
   always_comb begin
-    // both range checks sit in byte lane 0
+    // range checks on the merged fields, the branch source in byte lane 1 and the others in lane 0
     branch_new = current[BRANCH_W-1:0];
-    lag_new = current[4+:DPD_LAG_W];
+    lag_new = current[TAP_LAG_LSB+:DPD_LAG_W];
+    source_new = current[TAP_SOURCE_LSB+:TAP_FIELD_W];
     if (i_cmd.strb[0]) begin
       branch_new = i_cmd.wdata[BRANCH_W-1:0];
-      lag_new = i_cmd.wdata[4+:DPD_LAG_W];
+      lag_new = i_cmd.wdata[TAP_LAG_LSB+:DPD_LAG_W];
     end
+    if (i_cmd.strb[1]) source_new = i_cmd.wdata[TAP_SOURCE_LSB+:TAP_FIELD_W];
     case (kind)
       BREG_BASIS: refused = 32'(branch_new) >= NUM_BRANCHES;
-      BREG_TAP: refused = !dpd_lag_in_range(lag_new);
+      BREG_TAP: refused = !dpd_lag_in_range(lag_new) || !dpd_source_valid(source_new);
       default: refused = 1'b0;
     endcase
     access_err = (kind == BREG_NONE) || (i_cmd.write && refused);
@@ -139,6 +151,8 @@ module crb_regs_basis
       for (int b = 0; b < NUM_BRANCHES; b++) begin
         tap_r[b].mem_delay <= (b < GMP_BRANCHES) ? DPD_MEM_DELAY_W'(b) : '0;
         tap_r[b].lag       <= '0;
+        tap_r[b].source    <= DPD_SOURCE_U;
+        tap_r[b].index     <= DPD_INDEX_U;
       end
     end else if (write_en) begin
       for (int j = 0; j < BASIS_MAX; j++) begin
@@ -151,9 +165,15 @@ module crb_regs_basis
         end
       end
       for (int b = 0; b < NUM_BRANCHES; b++) begin
-        if ((kind == BREG_TAP) && (32'(index) == b) && i_cmd.strb[0]) begin
-          tap_r[b].mem_delay <= i_cmd.wdata[DPD_MEM_DELAY_W-1:0];
-          tap_r[b].lag       <= lag_new;
+        if ((kind == BREG_TAP) && (32'(index) == b)) begin
+          if (i_cmd.strb[0]) begin
+            tap_r[b].mem_delay <= i_cmd.wdata[DPD_MEM_DELAY_W-1:0];
+            tap_r[b].lag       <= lag_new;
+          end
+          if (i_cmd.strb[1]) begin
+            tap_r[b].source <= crb_dpd_source_e'(source_new);
+            tap_r[b].index  <= crb_dpd_index_e'(i_cmd.wdata[TAP_INDEX_LSB+:TAP_FIELD_W]);
+          end
         end
       end
     end
@@ -174,6 +194,12 @@ module crb_regs_basis
   assert property (@(posedge i_clk) disable iff (!i_rst_n) write_en && (kind == BREG_TAP)
     |-> ($signed(lag_new) >= DPD_LAG_W'(DPD_LAG_MIN)) && ($signed(lag_new) <= DPD_LAG_W'(DPD_LAG_MAX)))
   else $error("crb_regs_basis: branch lag out of range written");
+
+  for (genvar b = 0; b < NUM_BRANCHES; b++) begin : g_tap_check
+    a_tap_source_valid :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) dpd_source_valid(tap_r[b].source))
+    else $error("crb_regs_basis: branch %0d holds signal source 3", b);
+  end
   // verilog_format: on
 `endif
 
