@@ -51,9 +51,18 @@ Basis entry j of the 24-entry basis table names a branch b_j and a power k_j
 
 and the fitted predistorter is LUT_b(r) = sum of c_j r^k_j over the used
 entries j with b_j = b. Samples of v outside the 8,192 pairs of a pass are
-zero in the basis. The basis table and the branch delays are copied at capture
+zero in the basis. The basis table and the branch table are copied at capture
 start into the iteration configuration (``crb_fit_cfg_t``), and every unit of
 the iteration uses that copy.
+
+Besides its delays, each branch of the branch table carries a signal source
+and an index source (CRB_ADAPT_TAP SOURCE and INDEX), with the values and
+meaning of the actuator's branch settings (DPD actuator, Transfer function).
+The engine copies them with the delays and hands all four fields to the
+actuator at an engine swap. The fit does not read them. It forms every basis
+function from v and abs(v) as above, whatever SOURCE and INDEX say, so a
+branch table with band sources goes to the actuator as written while its
+tables are fitted as if every branch used u and abs(u).
 
 Block scaling
 -------------
@@ -143,7 +152,7 @@ Engine ports
    * - ``o_lut_own[c]``
      - out
      - logic
-     - the engine owns the LUT shadow bank and branch delays of chain c
+     - the engine owns the LUT shadow bank and branch settings of chain c
    * - ``o_swap_req[c]``
      - out
      - logic
@@ -155,7 +164,7 @@ Engine ports
    * - ``o_lut_tap[c][b]``
      - out
      - ``crb_dpd_tap_t``
-     - branch delays of the engine's table, valid while owned
+     - branch settings of the engine's table, valid while owned
    * - ``o_lut_wr``
      - out
      - ``crb_lut_wr_t``
@@ -213,7 +222,7 @@ Ownership
 ---------
 
 While a chain's adaptation is enabled, the engine owns that chain's LUT shadow
-bank and the branch delays that go with it. Memory port accesses to the bank
+bank and the branch settings that go with it. Memory port accesses to the bank
 and register writes of CRB_CH_SWAP and CRB_CH_DPD_TAP for the chain answer an
 error. The engine writes the bank only through the synthesizer and requests
 the swap itself. Clearing the enable, a chain reset of that chain or the
@@ -222,11 +231,11 @@ engine requested and the actuator has not yet performed. Ownership returns to
 software once the engine has stopped writing and has withdrawn its request,
 and a status bit shows it.
 
-A swap takes the branch delays of the side that requested it. The chain
+A swap takes the branch settings of the side that requested it. The chain
 records, with every request that makes a swap pending, whether
 ``o_lut_own[c]`` is high, and the swap beat then takes ``o_lut_tap[c]`` if it
 was and CRB_CH_DPD_TAP otherwise. A software swap that is still pending when
-ENABLE[c] is set therefore completes with the software delays, as the
+ENABLE[c] is set therefore completes with the software settings, as the
 interface chapter requires of a pending swap.
 
 The handshake runs per chain on the register bit ENABLE[c] of CRB_ADAPT_ENABLE
@@ -261,7 +270,7 @@ is never made. ``o_swap_req[c]`` and
 ``o_lut_wr`` for chain ``c`` occur only while ``o_lut_own[c]`` is high. An ENABLE[c] that is set
 again while its release runs takes effect after the release, so
 ``o_lut_own[c]`` is low for at least one clock. ``o_lut_tap[c]`` is loaded
-with the branch delays of the iteration copy when the synthesizer starts on
+with the branch table of the iteration copy when the synthesizer starts on
 chain ``c`` while the chain is still held, and is kept until the next such
 start. A start decided in the clock before the release begins loads nothing. It is zero
 after the full reset.
@@ -629,12 +638,12 @@ and a collection register assembles the branches of one entry.
 Configuration of an iteration
 -----------------------------
 
-The basis table and the branch delays are copied when a capture starts, and
+The basis table and the branch table are copied when a capture starts, and
 the whole iteration (accumulation, solution and synthesis) uses that copy.
 Software writes during the iteration take effect at the next one. The branch
-delays of a LUT bank are written with the table and change with it at the swap
-marker, as the DPD actuator chapter describes, so a table and its delays are
-never used apart. The capture, alignment and solver settings are taken from
+settings of a LUT bank are written with the table and change with it at the
+swap marker, as the DPD actuator chapter describes, so a table and its
+settings are never used apart. The capture, alignment and solver settings are taken from
 the registers in the clock before the start pulse of the unit that uses them.
 
 Adaptation reset
@@ -657,7 +666,7 @@ before software swaps it in.
    * - Register
      - Behavior
    * - CTRL, ENABLE, capture settings, lead-in time-out, thresholds, solver
-       settings, basis table and branch delays
+       settings, basis table and branch table
      - kept and writable. ENABLE bits stay set, and the chains are held again
        when RESET clears.
    * - CRB_ADAPT_START
@@ -674,7 +683,7 @@ Registers
 ---------
 
 The engine answers two register blocks, 0x8000 (control, status and figures)
-and 0x9000 (basis table, branch delays and coefficients). Each answers one
+and 0x9000 (basis table, branch table and coefficients). Each answers one
 clock after the command, with the access types and error rules of the
 interface specification. Offsets not listed are unmapped, as are registers of
 chains from ``NUM_CHAINS`` and branches from ``NUM_BRANCHES`` up. Bits not
@@ -1075,7 +1084,7 @@ Block 0x9000
      - CRB_ADAPT_TAP(b)
      - RW
      - default table
-     - branch delays of branch b for the engine's tables
+     - settings of branch b for the engine's tables
    * - 0x100 + 8 × j
      - CRB_ADAPT_COEF_RE(j)
      - RO
@@ -1115,17 +1124,27 @@ Block 0x9000
      - 6:4
      - LAG
      - lag l_b, two's complement, -2 to +2 (3, -3 and -4 are refused)
+   * - TAP(b)
+     - 9:8
+     - SOURCE
+     - signal source: 0 u, 1 u_A, 2 u_B (3 is refused)
+   * - TAP(b)
+     - 13:12
+     - INDEX
+     - index source: 0 abs(u), 1 abs(u_A), 2 abs(u_B), 3 joint magnitude
 
-A refusal is decided on the field after the byte lanes are merged. The
+A refusal is decided on the fields after the byte lanes are merged, and a
+refused write changes no field of the register. The
 coefficient registers read the solver's store. It holds the last solution
 from the clock of the solver's done pulse through the clock of the next start
 pulse. It reads zero from the clock after a start pulse to the clock before
 the done pulse, and after either reset.
 
 The reset values form a memory polynomial over four branches with data delays
-0 to 3, lag 0, three powers on the first branch and fewer on the others.
+0 to 3, lag 0, three powers on the first branch and fewer on the others. Every
+branch resets to source u and index abs(u).
 
-.. list-table:: Default basis and branch delays
+.. list-table:: Default basis and branch table
    :header-rows: 1
    :widths: 14 14 12 12 16 32
 

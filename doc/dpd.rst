@@ -2,14 +2,160 @@ DPD actuator
 ============
 
 The actuator ``crb_dpd_actuator`` predistorts one chain with a generalized
-memory polynomial built from look-up tables. Every output sample is the sum of
-``NUM_BRANCHES`` branch terms, and each term is a delayed input sample
-multiplied by a complex gain that a table looks up from the magnitude of
-another delayed input sample. The tables sit in ping-pong banks. Software
-fills the shadow bank through the memory bus and swaps it in on a symbol
-marker, together with the branch delays, so that every output sample sees
-one complete table set. While the adaptation engine owns the chain's tables,
-it writes the shadow bank through its own write port instead of software.
+memory polynomial built from look-up tables. It is fed by the band splitter
+``crb_band_split``, which passes on the output u of the last CFR stage
+together with its negative-frequency half u_A and its positive-frequency half
+u_B. Every output sample is the sum of ``NUM_BRANCHES`` branch terms, and each
+term is a delayed sample of u, u_A or u_B multiplied by a complex gain that a
+table looks up from the magnitude of another delayed sample. The tables sit in
+ping-pong banks. Software fills the shadow bank through the memory bus and
+swaps it in on a symbol marker, together with the branch settings, so that
+every output sample sees one complete table set. While the adaptation engine
+owns the chain's tables, it writes the shadow bank through its own write port
+instead of software.
+
+A table set for one band runs every branch on u and the magnitude of u. A
+table set for two bands predistorts each band with terms driven by the
+envelopes of both. The splitter always runs and has no mode, so whether a
+chain predistorts one band or two is set by the branch settings of its active
+bank alone.
+
+Band splitter
+-------------
+
+In each chain the splitter is placed between the last CFR stage and the
+actuator. It divides the composite signal at 0 Hz and at ±fs/2 (fs =
+737.28 MHz). Band A is the negative half of the spectrum and band B the
+positive half. u_B is half of u plus j times the Hilbert transform of u, and
+u_A is u minus u_B, so u_A + u_B equals u exactly.
+
+The splitter also passes u on, delayed, and this delayed u is the actuator's
+input. The chain exports it as its observed actuator input (``o_dpd_in`` of
+``crb_tx_chain``). The protection unit therefore compares the actuator's
+input and output over windows aligned as before, and the statistics unit's CFR
+output tap sees the same samples as the last CFR stage delivers, 18 clocks
+later.
+
+.. list-table:: Ports of crb_band_split
+   :header-rows: 1
+   :widths: 18 6 26 50
+
+   * - Port
+     - Dir
+     - Type
+     - Meaning
+   * - ``i_clk``
+     - in
+     - logic
+     - 368.64 MHz clock
+   * - ``i_rst_n``
+     - in
+     - logic
+     - synchronous full reset, active low
+   * - ``i_flush``
+     - in
+     - logic
+     - chain reset, a level
+   * - ``i_valid``
+     - in
+     - logic
+     - the input samples are real
+   * - ``i_mark``
+     - in
+     - logic [``MARK_W``-1:0]
+     - side bits delayed with the beat (in the chain ``sym``, ``flip`` and
+       ``dl``)
+   * - ``i_sample[k]``
+     - in
+     - ``crb_iq_t``
+     - input samples u, ``i_sample[0]`` first in time
+   * - ``o_valid``, ``o_mark``
+     - out
+     - as the inputs
+     - ``i_valid`` and ``i_mark`` of the beat that leaves
+   * - ``o_sample[k]``
+     - out
+     - ``crb_iq_t``
+     - u, delayed
+   * - ``o_band_a[k]``
+     - out
+     - ``crb_band_iq_t``
+     - u_A, two signed 17-bit parts (Q2.15)
+   * - ``o_band_b[k]``
+     - out
+     - ``crb_band_iq_t``
+     - u_B, two signed 17-bit parts (Q2.15)
+
+The parameter ``NUM_LANES`` sets the samples per clock, 2 in the chain and 1
+in the adaptation engine, and ``MARK_W`` the number of side bits, 3 in the
+chain. The chain packs the outputs into ``crb_split_stream_t`` for the
+actuator, with ``valid``, ``sym``, ``flip`` and ``dl`` beside the fields
+``sample`` (u), ``band_a`` (u_A) and ``band_b`` (u_B).
+
+Split arithmetic
+~~~~~~~~~~~~~~~~
+
+The samples are numbered u[n] = I[n] + j Q[n] in time order, with signed
+16-bit parts (Q1.15). A sample of a beat whose ``valid`` is low counts as zero.
+The Hilbert filter is fixed and antisymmetric, with 43 taps of which every
+other one is zero. Its 11 coefficients c_0 to c_10 are positive 16-bit
+integers in units of 2^-15, c_m belonging to the offsets ±(2m + 1). They are
+the constant ``BAND_COEF`` of the package ``crb_band_coef_pkg``, which the
+script ``dv/scripts/gen_band_coef.py`` generates. The filter output of each
+part is the exact integer
+
+   H_I[n] = sum over m = 0 to 10 of c_m x (I[n - 2m - 1] - I[n + 2m + 1])
+
+   H_Q[n] = sum over m = 0 to 10 of c_m x (Q[n - 2m - 1] - Q[n + 2m + 1])
+
+and the two halves are
+
+   B_I[n] = (I[n] x 2^15 - H_Q[n] + 2^15) >> 16
+
+   B_Q[n] = (Q[n] x 2^15 + H_I[n] + 2^15) >> 16
+
+   A_I[n] = I[n] - B_I[n]
+
+   A_Q[n] = Q[n] - B_Q[n]
+
+with arithmetic shifts, so the rounding is half up. u_B[n] = B_I[n] + j B_Q[n]
+and u_A[n] = A_I[n] + j A_Q[n]. Every part is a signed 17-bit value (Q2.15)
+and never saturates, because the generator requires 0.5 + 2^-15 x (c_0 + ... +
+c_10) < 2 - 2^-14, which keeps both halves inside 17 bits for every input.
+
+Response
+~~~~~~~~
+
+The generator designs the coefficients in floating point and rounds them to
+16 bits. With the rounded coefficients the other half must lie at least 60 dB
+below the wanted half at every frequency f with 34.32 MHz <= abs(f) <= fs/2 -
+34.32 MHz, that is outside guard bands of ±34.32 MHz around 0 and around
+±fs/2. Inside the guard bands the split is not specified. A two-band carrier
+plan must therefore keep each band's corrected region (the band and its
+adjacent channels) inside its own half and outside the guard bands.
+
+The generator prints the worst level of the other half relative to the wanted
+half outside the guard bands and the ripple of each half there, for the
+coefficients in the package. ``make tables-check`` runs it and fails when that
+level is less than 60 dB down or the package differs from its output.
+
+Splitter latency and markers
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The output beat of clock t + 18 carries the input beat of clock t
+(``LATENCY`` = 18 for two lanes). Its u samples are exactly those input
+samples, its u_A and u_B are the halves of the same samples, and ``valid``
+and the side bits leave with it. The filter reaches 21 samples before and
+after the sample it splits, an odd number, while a marker of the chain stream
+belongs to ``sample[0]`` of its beat. The unit therefore pads its delay to an
+even number of samples, so that every output beat carries the samples of
+exactly one input beat and every marker stays on the sample it came with. A
+one-lane splitter pads its delay to an even number of samples as well, and
+the package gives ``LATENCY`` for each lane count.
+
+The full reset and ``i_flush`` clear ``valid`` and the side bits of every
+beat in flight. Every sample that entered in or before a clock with the reset
+or ``i_flush`` counts as zero in the halves of later samples.
 
 Ports
 -----
@@ -36,8 +182,9 @@ Ports
      - chain reset, a level
    * - ``i_stream``
      - in
-     - ``crb_stream_t``
-     - input samples u, two per clock
+     - ``crb_split_stream_t``
+     - input beat from the band splitter, two samples per clock of each of
+       u, u_A and u_B
    * - ``o_stream``
      - out
      - ``crb_stream_t``
@@ -45,18 +192,18 @@ Ports
    * - ``i_bypass``
      - in
      - logic
-     - pass the input through unchanged (in the chain, CRB_CH_CTRL.DPD_BYPASS
-       OR the bypass output of the protection unit)
+     - pass u through unchanged (in the chain, CRB_CH_CTRL.DPD_BYPASS OR
+       the bypass output of the protection unit)
    * - ``i_tap[b]``
      - in
      - ``crb_dpd_tap_t``
-     - shadow branch delays (``mem_delay`` m, ``lag`` l), from the engine
-       for a swap that the engine requested and from CRB_CH_DPD_TAP for one
-       that software requested
+     - shadow branch settings (``mem_delay`` m, ``lag`` l, ``source`` s,
+       ``index`` q), from the engine for a swap that the engine requested and
+       from CRB_CH_DPD_TAP for one that software requested
    * - ``o_tap_active[b]``
      - out
      - ``crb_dpd_tap_t``
-     - branch delays in use
+     - branch settings in use
    * - ``i_swap_req``
      - in
      - logic
@@ -105,47 +252,88 @@ number of branches. The latency does not depend on it.
 Transfer function
 -----------------
 
-The input samples are numbered u[n] in time order, u[2k] being ``sample[0]``
-and u[2k+1] being ``sample[1]`` of the k-th input beat. A sample of a beat
-whose ``valid`` is low counts as zero. Each branch b has a data delay m_b
-(0 to 3) and a lag l_b (-2 to +2), taken from its active tap. The output is
+The input samples are numbered u[n], u_A[n] and u_B[n] in time order, index
+2k being ``sample[0]``, ``band_a[0]`` and ``band_b[0]`` and index 2k+1 being
+lane 1 of the k-th input beat. A sample of a beat whose ``valid`` is low
+counts as zero in all three signals. Each branch b has four settings, taken
+from its active tap: a data delay m_b (0 to 3), a lag l_b (-2 to +2), a signal
+source s_b and an index source q_b. The output is
 
-   y[n] = sum over b of u[n - 2 - m_b] x LUT_b(idx(u[n - 2 - m_b - l_b]))
+   y[n] = sum over b of s_b[n - 2 - m_b] x LUT_b(q_b[n - 2 - m_b - l_b])
 
-so the samples reach back from u[n] to u[n - 7]. Output sample y[n] is carried
+so the samples reach back from index n to n - 7. Output sample y[n] is carried
 by the output beat with the same number as the input beat of u[n]. The look-ahead
 of two samples keeps a lead (negative l_b) causal, and it makes the data delay
 of the predistorted path ``LATENCY`` clocks plus two samples.
 
+.. list-table:: Branch sources
+   :header-rows: 1
+   :widths: 14 20 20 46
+
+   * - Value
+     - ``source`` (s_b)
+     - ``index`` (q_b)
+     - Note
+   * - 0
+     - u
+     - idx(u)
+     - reset value
+   * - 1
+     - u_A
+     - idx(u_A)
+     -
+   * - 2
+     - u_B
+     - idx(u_B)
+     -
+   * - 3
+     - never used
+     - joint index
+     - a signal source of 3 is refused by the registers and never reaches the
+       actuator
+
+With every branch at source u and index idx(u), the output is exactly that of
+release 1.0 for the same input u.
+
 Magnitude index
 ~~~~~~~~~~~~~~~
 
-For a sample with signed 16-bit parts I and Q (Q1.15), the table index is
+For a sample with signed parts I and Q, of 16 bits for u and of 17 bits for
+u_A and u_B, the table index is computed from the exact integers
 
-   P = I x I + Q x Q (unsigned, 0 to 2^31)
+   P = I x I + Q x Q
 
    idx = 255 if P >= 2^30, otherwise isqrt(P >> 14)
 
 where isqrt(x) is the largest integer r with r x r <= x. For P < 2^30 the
 shifted value is below 65536, so idx is never above 255. The index is the
 magnitude m of the sample quantized to 8 bits with full scale 1.0, that is
-the bin floor(256 m) clamped to 255. The hardware computes the square root
-with the exact digit-by-digit method, two result bits per clock, and needs no
+the bin floor(256 m) clamped to 255.
+
+The joint index of a sample is computed by the same rule from P_J = P_A + P_B,
+the sum of the powers of its u_A and u_B. It is the quantized magnitude
+sqrt(abs(u_A)^2 + abs(u_B)^2), which carries the cross terms of the two bands
+that a sum of one-band tables cannot hold. The four indices are computed for
+both samples of every clock. A part of 2^15 or more in magnitude makes its
+index 255 in any case, so saturating the 17-bit parts to 16 bits before
+squaring gives the same indices. The hardware computes the square root with
+the exact digit-by-digit method, two result bits per clock, and needs no
 divide.
 
 Table word and product
 ~~~~~~~~~~~~~~~~~~~~~~
 
 A table word holds the gain g = gI + j gQ as {gQ[31:16], gI[15:0]}, each part
-signed Q2.14. For a data sample d = dI + j dQ each branch forms the exact
+signed Q2.14. The data sample d = dI + j dQ of a branch is its signal source
+sample with 17-bit parts, u being sign-extended. Each branch forms the exact
 products
 
    pI_b = dI x gI - dQ x gQ
 
    pQ_b = dI x gQ + dQ x gI
 
-which are signed integers in units of 2^-29 (33 bits). The branch terms are
-summed exactly (37 bits), and each part of the output is
+which are signed integers in units of 2^-29 (34 bits). The branch terms are
+summed exactly, and each part of the output is
 
    y = sat16((sum + 2^13) >> 14)
 
@@ -163,7 +351,7 @@ Bypass
 
 ``i_bypass`` is sampled in the clock in which a beat enters and travels with
 the beat, so it may change in any clock. A bypassed beat leaves ``LATENCY``
-clocks later with its own two input samples unchanged, which puts the bypassed
+clocks later with its own two u samples unchanged, which puts the bypassed
 signal two samples ahead of the predistorted one. The samples of a bypassed
 beat still count as history for later beats.
 
@@ -186,7 +374,7 @@ Latency and markers
    * - swap decision stage
      - 7
      - clocks after the beat entered
-   * - select stage (branch delays used)
+   * - select stage (branch settings used)
      - 8
      - clocks after the beat entered
    * - table read stage (bank used)
@@ -273,8 +461,9 @@ writes of the engine and the bus therefore never share a clock.
 Swap
 ----
 
-A swap exchanges the banks and copies ``i_tap`` into the active delays at one
-beat, the swap beat, so that a table and its delays always change together.
+A swap exchanges the banks and copies ``i_tap`` into the active settings at
+one beat, the swap beat, so that a table and its settings always change
+together.
 
 1. ``i_swap_req`` is high for one clock. ``o_swap_pending`` is high from the
    next clock on. A request while ``o_swap_pending`` is high changes nothing.
@@ -282,12 +471,13 @@ beat, the swap beat, so that a table and its delays always change together.
    stage, seven clocks after it entered, in a clock where ``o_swap_pending``
    is high and ``i_flush`` and ``i_swap_withdraw`` are low. It is therefore the first ``sym`` beat that
    entered in clock t with ``o_swap_pending`` high in clock t + 7.
-3. The swap beat and every later beat take their branch delays from ``i_tap``
-   as it is in clock t + 8 and read their tables from the new active bank.
+3. The swap beat and every later beat take all four settings of every branch
+   from ``i_tap`` as it is in clock t + 8 and read their tables from the new
+   active bank.
    The reads of all branches and both samples of a beat always come from one
    bank.
 4. In clock t + 9 ``o_bank`` has flipped, ``o_tap_active`` holds the new
-   delays, ``o_swap_done`` is high for one clock and ``o_swap_pending`` is
+   settings, ``o_swap_done`` is high for one clock and ``o_swap_pending`` is
    low. The new shadow bank accepts writes from that clock on.
 
 ``i_swap_withdraw`` high in clock w cancels the pending swap, and
@@ -298,6 +488,11 @@ clock w + 1) and the withdrawal has no effect. A withdrawal in the clock of
 ``i_swap_req`` cancels the request. A withdrawal without a pending swap
 changes nothing.
 
+A swap between tables built for one band and tables built for two bands is an
+ordinary swap. The tables and the four settings of every branch change
+together at the swap beat, and nothing else in the chain changes, so no
+sample is predistorted with tables of one kind and the sources of the other.
+
 Software must have the response of its last write before it requests a swap.
 The register file refuses changes to ``CRB_CH_DPD_TAP`` while a swap is
 pending, so ``i_tap`` is stable from the request to the swap.
@@ -305,8 +500,8 @@ pending, so ``i_tap`` is stable from the request to the swap.
 Reset and chain reset
 ---------------------
 
-The full reset sets bank 0 active, the active delays to zero
-(m_b = 0, l_b = 0), ``o_swap_pending`` low, the sample history to zero and every
+The full reset sets bank 0 active, the active settings to zero
+(m_b = 0, l_b = 0, source u, index idx(u)), ``o_swap_pending`` low, the sample history to zero and every
 beat in flight to idle. A memory request presented in a reset clock is
 ignored. A request in clock t gets no response if ``i_rst_n`` is low in any of
 clocks t + 1 to t + 3, but an accepted write is still applied when clock t
@@ -317,8 +512,8 @@ itself was not a reset clock. The same holds for an engine write.
 * Every beat that entered in clocks c - 17 to c leaves as an idle beat (all
   fields zero), and its ``o_sat`` is zero.
 * Every sample of a beat that entered in or before clock c counts as zero in
-  the history of the beats that enter after clock c.
-* ``o_bank``, the active delays, the table contents and a pending swap are
+  the history of the beats that enter after clock c, in u, u_A and u_B alike.
+* ``o_bank``, the active settings, the table contents and a pending swap are
   kept. A pending swap completes at the first ``sym`` beat that reaches the
   decision stage after the flush. A swap that was decided in clock c - 1 (its
   beat in the decision stage, no flush) still completes in clock c + 1 even

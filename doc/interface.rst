@@ -270,6 +270,10 @@ markers together with the samples by its fixed latency.
      - two complex samples {Q[31:16], I[15:0]}, each signed Q1.15,
        ``sample[0]`` first in time
 
+Between the band splitter and the DPD actuator the bundle also carries the
+negative and positive frequency halves of both samples
+(``crb_split_stream_t``, as the DPD actuator chapter gives).
+
 The DAC port packs ``sample[1]`` into ``o_dac_tdata[63:32]`` and ``sample[0]``
 into ``o_dac_tdata[31:0]``. Unless a unit chapter says otherwise, a result is
 rounded half up (add 2^(n-1), then shift right arithmetically by n) and then
@@ -302,6 +306,9 @@ delay) lies inside the data and is given in the unit chapters.
    * - CFR stage, each of ``NUM_STAGES``
      - 76
      - Crest factor reduction
+   * - band splitter
+     - 18
+     - DPD actuator, Splitter latency and markers
    * - DPD actuator
      - 18
      - DPD actuator, Latency and markers
@@ -312,8 +319,8 @@ delay) lies inside the data and is given in the unit chapters.
      - 1
      - Output conditioner and DAC port, DAC port
    * - total L, shipped build
-     - 283
-     - 24 + 3 × 76 + 18 + 12 + 1
+     - 301
+     - 24 + 3 × 76 + 18 + 18 + 12 + 1
 
 Register port
 -------------
@@ -379,8 +386,9 @@ nothing and starts no action, and an erroneous read returns zero.
        the adaptation engine owns the chain's LUT bank
      - writes
    * - field value out of range after the byte lanes are merged (CFR window
-       outside 2 to 16, DPD lag outside -2 to +2, ramp length code above 10,
-       observation chain select not below ``NUM_CHAINS``)
+       outside 2 to 16, DPD lag outside -2 to +2, DPD branch signal source 3,
+       ramp length code above 10, observation chain select not below
+       ``NUM_CHAINS``)
      - writes
 
 An offset inside an external block that the block does not map, and a write
@@ -670,13 +678,13 @@ refused while the plan is locked.
      - RW
      - 0x00000000
      -
-     - branch delays, shadow set
+     - branch settings, shadow set
    * - 0x100 + 0x4 × b
      - CRB_CH_DPD_TAP_ACTIVE(b)
      - RO
      - 0x00000000
      -
-     - branch delays in use
+     - branch settings in use
    * - 0x140
      - CRB_CH_OC_DELAY
      - RW
@@ -830,7 +838,7 @@ Bits not listed in the field tables below read 0 and ignore writes.
      - The chain's upconverter output is valid.
    * - 8
      - LUT_SW_OWN
-     - Software owns the chain's LUT shadow bank and branch delays, because
+     - Software owns the chain's LUT shadow bank and branch settings, because
        the adaptation engine does not hold them.
 
 Every bit is read from its source in the apply clock of the read, without a
@@ -964,9 +972,26 @@ states.
      - 0
      - lag of the index sample, two's complement, -2 to +2 (values 3, -3 and -4
        are refused)
+   * - 9:8
+     - SOURCE
+     - 0
+     - signal source of the branch: 0 u, 1 u_A, 2 u_B (3 is refused)
+   * - 13:12
+     - INDEX
+     - 0
+     - index source of the branch: 0 abs(u), 1 abs(u_A), 2 abs(u_B), 3 the
+       joint magnitude of u_A and u_B
 
-The shadow set is copied into the active set by the predistorter at a LUT
-swap. The active set reads back what the predistorter uses.
+u is the DPD actuator input, u_A and u_B its negative and positive frequency
+halves from the band splitter (DPD actuator, Band splitter). A write that
+leaves LAG out of range or SOURCE at 3 after the byte lanes are merged answers
+``o_pslverr`` and changes no field of the register. The shadow set is copied
+into the active set by the predistorter at a LUT swap, all four fields of
+every branch together with the table bank. The active set reads back what the
+predistorter uses. The reset values give release 1.0's predistorter, every
+branch on u and abs(u). The engine's branch table CRB_ADAPT_TAP(b) holds the
+same four fields at the same bits, with the same reset of SOURCE and INDEX
+and the same refusals (Adaptation engine, Block 0x9000).
 
 .. list-table:: Output conditioner fields
    :header-rows: 1
@@ -1289,29 +1314,29 @@ LUT swap
 ~~~~~~~~
 
 Software fills the LUT shadow bank through the memory port, writes the shadow
-branch delays (CRB_CH_DPD_TAP), waits for the last write response and then
+branch settings (CRB_CH_DPD_TAP), waits for the last write response and then
 writes 1 to CRB_CH_SWAP.REQUEST. The register file drives ``o_swap_req`` to the
 predistorter for one clock, the clock after the apply clock, and the
 predistorter reports the swap pending from the next clock (SWAP_PENDING). It
-flips the bank and copies the shadow branch delays into the active set where
+flips the bank and copies the shadow branch settings into the active set where
 the next ``sym`` reaches its table read stage. SWAP_DONE is then set, LUT_BANK
-toggles and CRB_CH_DPD_TAP_ACTIVE shows the new delays. While the swap is
+toggles and CRB_CH_DPD_TAP_ACTIVE shows the new settings. While the swap is
 pending, writes to CRB_CH_SWAP and CRB_CH_DPD_TAP answer ``o_pslverr`` and AXI
 writes to the chain's LUT region answer SLVERR. A write to CRB_CH_SWAP in the
 clock in which ``o_swap_req`` is high is refused as well.
 
 While a chain's adaptation is enabled, the adaptation engine owns that chain's
-LUT shadow bank and branch delays, and CRB_CH_STATUS.LUT_SW_OWN reads 0. The
-engine then writes the shadow bank itself, supplies the branch delays that the
+LUT shadow bank and branch settings, and CRB_CH_STATUS.LUT_SW_OWN reads 0. The
+engine then writes the shadow bank itself, supplies the branch settings that the
 swap copies and requests and withdraws swaps, as the Adaptation engine chapter
 gives. While the engine owns the bank, writes to CRB_CH_SWAP and
 CRB_CH_DPD_TAP answer ``o_pslverr`` and every AXI read or write of the
 chain's LUT region answers SLVERR. Ownership is decided in the apply clock of
 an APB write and in the clock in which an AXI beat reaches the predistorter.
 CRB_CH_DPD_TAP keeps the software set while the engine owns the bank. A swap
-takes the branch delays of the side whose request made it pending, so a
+takes the branch settings of the side whose request made it pending, so a
 software swap still pending when the engine takes the bank completes with
-CRB_CH_DPD_TAP, and software delays are used again from the first swap that
+CRB_CH_DPD_TAP, and software settings are used again from the first swap that
 software requests after ownership returns.
 
 Reset
