@@ -9,11 +9,11 @@ module crb_dpd_actuator
     input logic i_rst_n,
     input logic i_flush,
 
-    input  crb_stream_t i_stream,
-    output crb_stream_t o_stream,
-    input  logic        i_bypass,
+    input  crb_split_stream_t i_stream,
+    output crb_stream_t       o_stream,
+    input  logic              i_bypass,
 
-    // branch delays
+    // branch delays and sources
     input  crb_dpd_tap_t i_tap       [NUM_BRANCHES],
     output crb_dpd_tap_t o_tap_active[NUM_BRANCHES],
 
@@ -38,12 +38,11 @@ module crb_dpd_actuator
   localparam int SELECT_STAGE = DECIDE_STAGE + 1;
   localparam int OUTPUT_STAGE = LATENCY;
   localparam int BYPASS_DELAY = OUTPUT_STAGE - 1 - SELECT_STAGE;
-  localparam int ENTRY_W = LUT_ADDR_W;
   localparam int REQUEST_STAGES = MEM_RSP_LATENCY - 1;
 
   typedef struct packed {
-    crb_pair_t sample;
-    logic [LANES-1:0][ENTRY_W-1:0] index;
+    crb_dpd_signal_pair_t signal;
+    crb_dpd_index_set_t [LANES-1:0] index;
   } crb_dpd_history_t;
 
   typedef struct packed {
@@ -53,46 +52,46 @@ module crb_dpd_actuator
   } crb_dpd_request_t;
 
   // beat pipeline
-  crb_dpd_mark_t                     mark_r         [1:OUTPUT_STAGE-1];
-  crb_pair_t                         sample_r       [  1:DECIDE_STAGE];
-  crb_lut_index_t                    index          [           LANES];
-  crb_dpd_history_t                  history_r      [   HISTORY_BEATS];
-  crb_iq_t                           window_sample  [  WINDOW_SAMPLES];
-  crb_lut_index_t                    window_index   [  WINDOW_SAMPLES];
-  crb_pair_t                         bypass_r       [    BYPASS_DELAY];
-  crb_stream_t                       stream_r;
-  crb_event_t                        sat_r;
+  crb_dpd_mark_t                         mark_r         [1:OUTPUT_STAGE-1];
+  crb_dpd_signal_pair_t                  signal_r       [  1:DECIDE_STAGE];
+  crb_dpd_index_set_t                    index          [           LANES];
+  crb_dpd_history_t                      history_r      [   HISTORY_BEATS];
+  crb_dpd_signal_t                       window_signal  [  WINDOW_SAMPLES];
+  crb_dpd_index_set_t                    window_index   [  WINDOW_SAMPLES];
+  crb_pair_t                             bypass_r       [    BYPASS_DELAY];
+  crb_stream_t                           stream_r;
+  crb_event_t                            sat_r;
 
   // swap control
-  logic                              pending_r;
-  logic                              swap_decide;
-  logic                              swap_r;
-  logic                              done_r;
-  logic                              bank_r;
-  logic                              branch_bank    [    NUM_BRANCHES];
+  logic                                  pending_r;
+  logic                                  swap_decide;
+  logic                                  swap_r;
+  logic                                  done_r;
+  logic                                  bank_r;
+  logic                                  branch_bank    [    NUM_BRANCHES];
 
   // memory access
-  logic                              request_valid_r[  REQUEST_STAGES];
-  crb_dpd_request_t                  request_r      [  REQUEST_STAGES];
-  crb_mem_rsp_t                      response_r;
-  crb_lut_access_t                   access         [    NUM_BRANCHES];
-  logic             [MEM_DATA_W-1:0] access_rdata   [    NUM_BRANCHES];
-  logic             [LUT_ADDR_W-1:0] entry_r;
-  logic             [MEM_DATA_W-1:0] wdata_r;
-  crb_dpd_request_t                  last_request;
-  logic             [MEM_DATA_W-1:0] read_word;
+  logic                                  request_valid_r[  REQUEST_STAGES];
+  crb_dpd_request_t                      request_r      [  REQUEST_STAGES];
+  crb_mem_rsp_t                          response_r;
+  crb_lut_access_t                       access         [    NUM_BRANCHES];
+  logic                 [MEM_DATA_W-1:0] access_rdata   [    NUM_BRANCHES];
+  logic                 [LUT_ADDR_W-1:0] entry_r;
+  logic                 [MEM_DATA_W-1:0] wdata_r;
+  crb_dpd_request_t                      last_request;
+  logic                 [MEM_DATA_W-1:0] read_word;
 
   // engine writes
-  logic                              engine_valid_r;
-  logic             [LUT_ADDR_W-1:0] engine_entry_r;
-  logic             [MEM_DATA_W-1:0] engine_data_r  [    NUM_BRANCHES];
-  logic                              unused_lut_wr;
+  logic                                  engine_valid_r;
+  logic                 [LUT_ADDR_W-1:0] engine_entry_r;
+  logic                 [MEM_DATA_W-1:0] engine_data_r  [    NUM_BRANCHES];
+  logic                                  unused_lut_wr;
 
   // sums
-  crb_dpd_term_t                     branch_term    [    NUM_BRANCHES] [       LANES];
-  crb_dpd_term_t                     lane_term      [           LANES] [NUM_BRANCHES];
-  crb_iq_t                           sum_sample     [           LANES];
-  logic                              sum_sat        [           LANES];
+  crb_dpd_term_t                         branch_term    [    NUM_BRANCHES] [       LANES];
+  crb_dpd_term_t                         lane_term      [           LANES] [NUM_BRANCHES];
+  crb_iq_t                               sum_sample     [           LANES];
+  logic                                  sum_sat        [           LANES];
 
   // markers
   always_ff @(posedge i_clk) begin
@@ -114,19 +113,23 @@ module crb_dpd_actuator
     end
   end
 
-  // samples to the window
+  // u, u_A and u_B to the window
   always_ff @(posedge i_clk) begin
-    sample_r[1] <= i_stream.sample;
+    for (int l = 0; l < LANES; l++) begin
+      signal_r[1][l] <= '{u: i_stream.sample[l], a: i_stream.band_a[l], b: i_stream.band_b[l]};
+    end
     for (int p = 2; p <= DECIDE_STAGE; p++) begin
-      sample_r[p] <= sample_r[p-1];
+      signal_r[p] <= signal_r[p-1];
     end
   end
 
-  // magnitude index
+  // four magnitude indices per sample
   for (genvar l = 0; l < LANES; l++) begin : g_mag
     crb_dpd_mag u_mag (
         .i_clk   (i_clk),
-        .i_sample(sample_r[1][l]),
+        .i_sample(signal_r[1][l].u),
+        .i_band_a(signal_r[1][l].a),
+        .i_band_b(signal_r[1][l].b),
         .o_index (index[l])
     );
   end
@@ -139,7 +142,7 @@ module crb_dpd_actuator
       end
     end else begin
       if (mark_r[DECIDE_STAGE].valid) begin
-        history_r[0].sample <= sample_r[DECIDE_STAGE];
+        history_r[0].signal <= signal_r[DECIDE_STAGE];
         for (int l = 0; l < LANES; l++) begin
           history_r[0].index[l] <= index[l];
         end
@@ -155,7 +158,7 @@ module crb_dpd_actuator
   // window position 0 is the newest sample
   for (genvar h = 0; h < HISTORY_BEATS; h++) begin : g_window
     for (genvar l = 0; l < LANES; l++) begin : g_lane
-      assign window_sample[LANES*h+LANES-1-l] = history_r[h].sample[l];
+      assign window_signal[LANES*h+LANES-1-l] = history_r[h].signal[l];
       assign window_index[LANES*h+LANES-1-l]  = history_r[h].index[l];
     end
   end
@@ -286,7 +289,7 @@ module crb_dpd_actuator
     crb_dpd_branch u_branch (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
-        .i_window_sample(window_sample),
+        .i_window_signal(window_signal),
         .i_window_index (window_index),
         .i_select_valid (mark_r[SELECT_STAGE].valid),
         .i_tap          (i_tap[b]),
@@ -318,7 +321,7 @@ module crb_dpd_actuator
   // bypass samples
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
-      bypass_r[0][l] <= window_sample[LANES-1-l];
+      bypass_r[0][l] <= window_signal[LANES-1-l].u;
     end
     for (int d = 1; d < BYPASS_DELAY; d++) begin
       bypass_r[d] <= bypass_r[d-1];
@@ -362,6 +365,10 @@ module crb_dpd_actuator
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       swap_r |-> (int'(i_tap[b].lag) >= DPD_LAG_MIN) && (int'(i_tap[b].lag) <= DPD_LAG_MAX))
     else $error("crb_dpd_actuator: branch %0d lag out of range", b);
+
+    a_source_range :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_r |-> dpd_source_valid(i_tap[b].source))
+    else $error("crb_dpd_actuator: branch %0d signal source 3", b);
   end
 
   a_swap_at_sym :

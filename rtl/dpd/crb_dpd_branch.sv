@@ -6,11 +6,11 @@ module crb_dpd_branch
     input logic i_rst_n,
 
     // sample window, newest first
-    input crb_iq_t        i_window_sample[WINDOW_SAMPLES],
-    input crb_lut_index_t i_window_index [WINDOW_SAMPLES],
-    input logic           i_select_valid,
+    input crb_dpd_signal_t    i_window_signal[WINDOW_SAMPLES],
+    input crb_dpd_index_set_t i_window_index [WINDOW_SAMPLES],
+    input logic               i_select_valid,
 
-    // delays and bank
+    // delays, sources and bank
     input  crb_dpd_tap_t i_tap,
     output crb_dpd_tap_t o_tap_active,
     input  logic         i_swap,
@@ -43,9 +43,9 @@ module crb_dpd_branch
   crb_dpd_tap_t                    tap_active_r;
   crb_dpd_tap_t                    tap_use;
 
-  crb_iq_t                         select_data_r [     LANES];
+  crb_band_iq_t                    select_data_r [     LANES];
   crb_lut_index_t                  select_index_r[     LANES];
-  crb_iq_t                         data_r        [READ_DELAY] [ LANES];
+  crb_band_iq_t                    data_r        [READ_DELAY] [ LANES];
   logic                            read_bank_r   [READ_DELAY];
   logic                            access_bank_r [READ_DELAY];
 
@@ -73,7 +73,7 @@ module crb_dpd_branch
     end
   end
 
-  // the marked beat already selects with the new delays
+  // the marked beat already selects with the new delays and sources
   assign tap_use = swap_r ? i_tap : tap_active_r;
 
   assign o_tap_active = tap_active_r;
@@ -81,16 +81,31 @@ module crb_dpd_branch
 
   // data and index select
   for (genvar l = 0; l < LANES; l++) begin : g_select
-    logic [WINDOW_SEL_W-1:0] data_pos;
-    logic [WINDOW_SEL_W-1:0] index_pos;
+    logic            [WINDOW_SEL_W-1:0] data_pos;
+    logic            [WINDOW_SEL_W-1:0] index_pos;
+    crb_dpd_signal_t                    signal;
+    crb_band_iq_t                       data;
 
     assign data_pos = WINDOW_SEL_W'(LANES - 1 - l + DATA_DELAY_BASE)
                     + WINDOW_SEL_W'(tap_use.mem_delay);
     assign index_pos = data_pos + WINDOW_SEL_W'(tap_use.lag);
+    assign signal = i_window_signal[data_pos];
+
+    // the register file refuses source 3, which would select u here
+    always_comb begin
+      case (tap_use.source)
+        DPD_SOURCE_A: data = signal.a;
+        DPD_SOURCE_B: data = signal.b;
+        default: begin
+          data.i = BAND_W'(signal.u.i);
+          data.q = BAND_W'(signal.u.q);
+        end
+      endcase
+    end
 
     always_ff @(posedge i_clk) begin
-      select_data_r[l]  <= i_window_sample[data_pos];
-      select_index_r[l] <= i_window_index[index_pos];
+      select_data_r[l]  <= data;
+      select_index_r[l] <= i_window_index[index_pos][tap_use.index];
     end
   end
 
@@ -157,9 +172,9 @@ module crb_dpd_branch
 
   // complex product
   for (genvar l = 0; l < LANES; l++) begin : g_product
-    logic    [MEM_DATA_W-1:0] word;
-    crb_iq_t                  gain;
-    crb_iq_t                  data;
+    logic         [MEM_DATA_W-1:0] word;
+    crb_iq_t                       gain;
+    crb_band_iq_t                  data;
 
     assign word = ram_q_r[read_bank_r[READ_DELAY-1]][l];
     assign gain = crb_iq_t'(word);

@@ -19,14 +19,29 @@ package crb_dpd_pkg;
 
   // arithmetic widths
   localparam int POWER_W = 2 * SAMPLE_W;
+  localparam int JOINT_POWER_W = POWER_W + 1;
   localparam int ROOT_IN_W = 16;
   localparam int ROOT_REM_W = 10;
-  localparam int PRODUCT_W = 2 * SAMPLE_W;
+  localparam int PRODUCT_W = BAND_W + SAMPLE_W;
   localparam int TERM_W = PRODUCT_W + 1;
   localparam int SUM_W = TERM_W + TREE_LEVELS;
   localparam int LUT_FRAC_W = 14;
 
   typedef logic [LUT_ADDR_W-1:0] crb_lut_index_t;
+
+  // u, u_A, u_B and the joint index of one sample, in crb_dpd_index_e order
+  localparam int INDEX_SOURCES = 4;
+
+  typedef crb_lut_index_t [INDEX_SOURCES-1:0] crb_dpd_index_set_t;
+
+  // u, u_A and u_B of one sample
+  typedef struct packed {
+    crb_iq_t      u;
+    crb_band_iq_t a;
+    crb_band_iq_t b;
+  } crb_dpd_signal_t;
+
+  typedef crb_dpd_signal_t [LANES-1:0] crb_dpd_signal_pair_t;
 
   typedef struct packed {
     logic signed [TERM_W-1:0] q;
