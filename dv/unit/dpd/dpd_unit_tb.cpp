@@ -14,6 +14,7 @@
 #include <memory>
 #include <random>
 #include <string>
+#include <type_traits>
 #include <vector>
 
 #include "Vcrb_dpd_unit_top.h"
@@ -25,8 +26,61 @@ using namespace crb;
 namespace {
 
 constexpr int BRANCHES = NUM_BRANCHES;
-constexpr int TAP_BITS = 5;
+constexpr int TAP_BITS = 9;
+constexpr int BAND_BITS = 17;
+constexpr int STREAM_WORDS = 7;
+constexpr int TAP_WORDS = (NUM_BRANCHES_MAX * TAP_BITS + 31) / 32;
 constexpr uint64_t WATCHDOG_CLOCKS = 2000000;
+
+// a band sample part, 17-bit signed
+struct Band {
+  int32_t i = 0;
+  int32_t q = 0;
+};
+
+// signal and index source of a branch
+struct TapSources {
+  int source = 0;
+  int index = 0;
+  bool operator==(const TapSources &o) const { return source == o.source && index == o.index; }
+};
+
+// bit fields of the wide ports, least significant word first
+void set_bits(uint32_t *words, int position, int width, uint64_t value) {
+  for (int k = 0; k < width; k++) {
+    const int bit = position + k;
+    words[bit / 32] = (words[bit / 32] & ~(1u << bit % 32)) | uint32_t(value >> k & 1) << bit % 32;
+  }
+}
+
+uint64_t get_bits(const uint32_t *words, int position, int width) {
+  uint64_t value = 0;
+  for (int k = 0; k < width; k++) value |= uint64_t(words[(position + k) / 32] >> (position + k) % 32 & 1) << k;
+  return value;
+}
+
+template <typename T>
+void put_port(T &port, const uint32_t *words) {
+  if constexpr (std::is_integral_v<T>)
+    port = T(uint64_t(words[0]) | uint64_t(words[1]) << 32);
+  else
+    for (size_t k = 0; k < sizeof(port) / 4; k++) port[k] = words[k];
+}
+
+template <typename T>
+void get_port(const T &port, uint32_t *words) {
+  if constexpr (std::is_integral_v<T>) {
+    words[0] = uint32_t(uint64_t(port));
+    words[1] = uint32_t(uint64_t(port) >> 32);
+  } else {
+    for (size_t k = 0; k < sizeof(port) / 4; k++) words[k] = port[k];
+  }
+}
+
+int64_t sign_extend(uint64_t value, int width) {
+  const uint64_t sign = 1ull << (width - 1);
+  return int64_t((value ^ sign) - sign);
+}
 
 struct TestFailure {
   std::string message;
@@ -80,6 +134,8 @@ public:
 
   // inputs for the coming clock
   Beat in;
+  Band band_a[2];
+  Band band_b[2];
   bool rst_n = true;
   bool flush = false;
   bool bypass = false;
@@ -88,6 +144,9 @@ public:
   bool lut_own = false;
   MemReq req;
   DpdTap tap[NUM_BRANCHES_MAX];
+  TapSources sources[NUM_BRANCHES_MAX];
+  // branches take random signal and index sources in random_taps
+  bool band_sources = false;
 
   // engine write of the coming clock, one entry of every branch
   bool engine_valid = false;
@@ -96,11 +155,15 @@ public:
   uint32_t engine_data[NUM_BRANCHES_MAX] = {};
 
   bool compare_samples = false;
+  // the model's output samples are compared only while every branch reads u
+  bool model_samples = true;
 
   // outputs seen in the last clock
   Beat out;
   Beat expected;
   DpdActuatorModel::Events seen;
+  TapSources seen_sources[NUM_BRANCHES_MAX];
+  TapSources active_sources[NUM_BRANCHES_MAX];
   MemRsp seen_rsp;
   MemRsp last_rsp;
   bool rsp_due = false;
@@ -167,6 +230,7 @@ private:
   bool previous_bank = false;
   bool previous_pending = false;
   DpdTap previous_tap[NUM_BRANCHES_MAX];
+  TapSources previous_sources[NUM_BRANCHES_MAX];
 };
 
 void Bench::drive() {
@@ -181,17 +245,27 @@ void Bench::drive() {
   for (int b = 0; b < NUM_BRANCHES_MAX; b++) top->i_lut_wr[b] = engine_data[b];
   top->i_lut_wr[12] = uint32_t(engine_entry & 0xff) | uint32_t(engine_chain & 3) << 8 | uint32_t(engine_valid) << 10;
 
-  top->i_stream[0] = pack_iq(in.sample[0]);
-  top->i_stream[1] = pack_iq(in.sample[1]);
-  top->i_stream[2] = uint32_t(in.valid) << 3 | uint32_t(in.sym) << 2 | uint32_t(in.flip) << 1 |
-                     uint32_t(in.dl);
-
-  uint64_t taps = 0;
-  for (int b = 0; b < BRANCHES; b++) {
-    const uint64_t field = uint64_t(tap[b].mem_delay & 3) << 3 | uint64_t(tap[b].lag & 7);
-    taps |= field << (TAP_BITS * b);
+  // crb_split_stream_t: valid, sym, flip, dl, sample[1:0], band_a[1:0], band_b[1:0]
+  uint32_t stream[STREAM_WORDS] = {};
+  for (int lane = 0; lane < 2; lane++) {
+    set_bits(stream, 2 * BAND_BITS * lane, BAND_BITS, uint64_t(band_b[lane].i));
+    set_bits(stream, 2 * BAND_BITS * lane + BAND_BITS, BAND_BITS, uint64_t(band_b[lane].q));
+    set_bits(stream, 4 * BAND_BITS + 2 * BAND_BITS * lane, BAND_BITS, uint64_t(band_a[lane].i));
+    set_bits(stream, 4 * BAND_BITS + 2 * BAND_BITS * lane + BAND_BITS, BAND_BITS, uint64_t(band_a[lane].q));
+    set_bits(stream, 8 * BAND_BITS + 32 * lane, 32, pack_iq(in.sample[lane]));
   }
-  top->i_tap = taps;
+  set_bits(stream, 8 * BAND_BITS + 64, 4,
+           uint32_t(in.valid) << 3 | uint32_t(in.sym) << 2 | uint32_t(in.flip) << 1 | uint32_t(in.dl));
+  put_port(top->i_stream, stream);
+
+  // crb_dpd_tap_t: source, index, mem_delay, lag
+  uint32_t taps[TAP_WORDS + 1] = {};
+  for (int b = 0; b < BRANCHES; b++) {
+    const uint64_t field = uint64_t(sources[b].source & 3) << 7 | uint64_t(sources[b].index & 3) << 5 |
+                           uint64_t(tap[b].mem_delay & 3) << 3 | uint64_t(tap[b].lag & 7);
+    set_bits(taps, TAP_BITS * b, TAP_BITS, field);
+  }
+  put_port(top->i_tap, taps);
 
   top->i_mem_req = uint64_t(req.valid) << 45 | uint64_t(req.write) << 44 |
                    uint64_t(req.addr & 0xfff) << 32 | req.wdata;
@@ -210,11 +284,14 @@ void Bench::sample() {
   seen.swap_pending = top->o_swap_pending;
   seen.swap_done = top->o_swap_done;
   seen.bank = top->o_bank;
-  const uint64_t taps = top->o_tap_active;
+  uint32_t taps[TAP_WORDS + 1] = {};
+  get_port(top->o_tap_active, taps);
   for (int b = 0; b < BRANCHES; b++) {
-    const int field = int(taps >> (TAP_BITS * b)) & 31;
-    seen.tap_active[b].mem_delay = field >> 3;
+    const int field = int(get_bits(taps, TAP_BITS * b, TAP_BITS));
+    seen.tap_active[b].mem_delay = field >> 3 & 3;
     seen.tap_active[b].lag = (field & 4) ? (field & 7) - 8 : (field & 7);
+    seen_sources[b].source = field >> 7 & 3;
+    seen_sources[b].index = field >> 5 & 3;
   }
 
   const uint64_t rsp = top->o_mem_rsp;
@@ -279,6 +356,8 @@ void Bench::clock() {
   top->eval();
   context->timeInc(1);
 
+  if (!rst_n)
+    for (auto &active : active_sources) active = TapSources{};
   if (rst_n && model.events().swap_done) {
     if (swap_req) requests_at_done++;
     swaps++;
@@ -300,7 +379,7 @@ void Bench::compare() {
     fail(format("markers seen v%d s%d f%d d%d expected v%d s%d f%d d%d", out.valid, out.sym,
                 out.flip, out.dl, expected.valid, expected.sym, expected.flip, expected.dl));
 
-  if (!expected.valid || compare_samples) {
+  if (!expected.valid || (compare_samples && model_samples)) {
     if (expected.valid) samples_compared += 2;
     for (int lane = 0; lane < 2; lane++)
       if (out.sample[lane] != expected.sample[lane])
@@ -308,7 +387,7 @@ void Bench::compare() {
                     out.sample[lane].i, out.sample[lane].q, expected.sample[lane].i,
                     expected.sample[lane].q, expected.valid));
   }
-  if (compare_samples) {
+  if (compare_samples && model_samples) {
     if (seen.sat != ev.sat) fail(format("o_sat %d expected %d", seen.sat, ev.sat));
     sat_events += ev.sat;
   }
@@ -319,15 +398,21 @@ void Bench::compare() {
       if (seen.bank == previous_bank || !previous_pending || seen.swap_pending)
         fail("o_swap_done without a bank flip out of a pending swap");
       for (int b = 0; b < BRANCHES; b++)
-        if (!(seen.tap_active[b] == previous_tap[b])) fail(format("o_tap_active[%d] is not the i_tap of the swap", b));
+        if (!(seen.tap_active[b] == previous_tap[b]) || !(seen_sources[b] == previous_sources[b]))
+          fail(format("o_tap_active[%d] is not the i_tap of the swap", b));
     } else if (seen.bank != previous_bank) {
       fail("o_bank flipped without o_swap_done");
     }
   }
+  if (ev.swap_done)
+    for (int b = 0; b < BRANCHES; b++) active_sources[b] = previous_sources[b];
   previous_known = true;
   previous_bank = seen.bank;
   previous_pending = seen.swap_pending;
-  for (int b = 0; b < BRANCHES; b++) previous_tap[b] = tap[b];
+  for (int b = 0; b < BRANCHES; b++) {
+    previous_tap[b] = tap[b];
+    previous_sources[b] = sources[b];
+  }
 
   if (seen.swap_pending != ev.swap_pending)
     fail(format("o_swap_pending %d expected %d", seen.swap_pending, ev.swap_pending));
@@ -339,6 +424,10 @@ void Bench::compare() {
       fail(format("o_tap_active[%d] mem %d lag %d expected mem %d lag %d", b,
                   seen.tap_active[b].mem_delay, seen.tap_active[b].lag, ev.tap_active[b].mem_delay,
                   ev.tap_active[b].lag));
+  for (int b = 0; b < BRANCHES; b++)
+    if (!(seen_sources[b] == active_sources[b]))
+      fail(format("o_tap_active[%d] source %d index %d expected source %d index %d", b, seen_sources[b].source,
+                  seen_sources[b].index, active_sources[b].source, active_sources[b].index));
 
   // memory responses, exactly MEM_RSP_LATENCY clocks after the request
   if (!responses.empty() && responses.front().due == cycle) {
@@ -421,6 +510,33 @@ Iq random_sample(Bench &bench, int mode) {
   return s;
 }
 
+// u_A and u_B of one sample, independent of u: mostly moderate levels, some full-range
+// 17-bit parts, some clamp edges and some joint magnitudes near full scale
+void random_bands(Bench &bench, Band &a, Band &b) {
+  static const int32_t edges[] = {-65536, -32769, -32768, -32767, -1, 0, 1, 32767, 32768, 65535, 23170, -23170};
+  auto polar = [&](double magnitude) {
+    const double phase = std::uniform_real_distribution<double>(0, 6.283185307179586)(bench.rng);
+    return Band{int32_t(std::lround(magnitude * std::cos(phase))), int32_t(std::lround(magnitude * std::sin(phase)))};
+  };
+  const int mode = bench.rand_int(0, 9);
+  if (mode < 5) {
+    a = polar(std::uniform_real_distribution<double>(0, 0.75)(bench.rng) * 32768);
+    b = polar(std::uniform_real_distribution<double>(0, 0.75)(bench.rng) * 32768);
+  } else if (mode < 7) {
+    a = Band{bench.rand_int(-65536, 65535), bench.rand_int(-65536, 65535)};
+    b = Band{bench.rand_int(-65536, 65535), bench.rand_int(-65536, 65535)};
+  } else if (mode < 9) {
+    // joint power near 2^30, where the joint index reaches its clamp
+    const double joint = std::uniform_real_distribution<double>(0.99, 1.01)(bench.rng) * 32768;
+    const double angle = std::uniform_real_distribution<double>(0, 1.5707963267948966)(bench.rng);
+    a = polar(joint * std::cos(angle));
+    b = polar(joint * std::sin(angle));
+  } else {
+    a = Band{edges[bench.rand_int(0, 11)], edges[bench.rand_int(0, 11)]};
+    b = Band{edges[bench.rand_int(0, 11)], edges[bench.rand_int(0, 11)]};
+  }
+}
+
 struct Source {
   int sym_min = 40;
   int sym_max = 200;
@@ -449,6 +565,7 @@ struct Source {
         b.sample[lane] = constant_value;
       else
         b.sample[lane] = random_sample(bench, bench.rand_int(0, 9) < 6 ? 1 : bench.rand_int(0, 3));
+      random_bands(bench, bench.band_a[lane], bench.band_b[lane]);
     }
     return b;
   }
@@ -496,6 +613,7 @@ void random_taps(Bench &bench) {
   for (int b = 0; b < BRANCHES; b++) {
     bench.tap[b].mem_delay = bench.rand_int(0, 3);
     bench.tap[b].lag = bench.rand_int(-2, 2);
+    bench.sources[b] = bench.band_sources ? TapSources{bench.rand_int(0, 2), bench.rand_int(0, 3)} : TapSources{};
   }
 }
 
@@ -1046,16 +1164,20 @@ void test_reset(Bench &bench) {
 
 // the transfer function recomputed here from the bench's own record of the
 // active tables, the input samples and LATENCY, without the model's pipeline
-int formula_index(const Iq &s) {
-  const double power = double(s.i) * s.i + double(s.q) * s.q;
-  return std::min(255, int(std::floor(std::sqrt(power) / 128.0)));
-}
+int formula_index(double power) { return std::min(255, int(std::floor(std::sqrt(power) / 128.0))); }
+
+double formula_power(int64_t i, int64_t q) { return double(i * i + q * q); }
 
 void test_formula(Bench &bench) {
   Source source;
+  bench.band_sources = true;
   random_taps(bench);
+  // twelve branches take every pair of signal and index source once
+  if (BRANCHES == 12)
+    for (int b = 0; b < BRANCHES; b++) bench.sources[b] = TapSources{b % 3, b / 3};
   bring_up(bench, source, 0);
   bench.compare_samples = true;
+  bench.model_samples = false;
   source.sym_min = 100000;
   source.sym_max = 100000;
   source.until_sym = 100000;
@@ -1068,7 +1190,10 @@ void test_formula(Bench &bench) {
   // the active bank was the shadow bank before the last swap
   const TableRecord &table = bench.shadow_known[active];
   std::vector<Iq> input;
+  std::vector<Band> input_a;
+  std::vector<Band> input_b;
   std::vector<Iq> output;
+  std::vector<int> output_sat;
   const int clocks = 100000;
   std::vector<bool> bypass_of(clocks, false);
   for (int k = 0; k < clocks + DpdActuatorModel::LATENCY; k++) {
@@ -1076,37 +1201,72 @@ void test_formula(Bench &bench) {
     if (k < clocks) bypass_of[k] = bench.bypass;
     bench.in = source.next(bench);
     if (bench.chance(0.1)) bench.in.sample[bench.rand_int(0, 1)] = Iq{int16_t(-32768), int16_t(-32768)};
-    input.push_back(bench.in.sample[0]);
-    input.push_back(bench.in.sample[1]);
+    for (int lane = 0; lane < 2; lane++) {
+      input.push_back(bench.in.sample[lane]);
+      input_a.push_back(bench.band_a[lane]);
+      input_b.push_back(bench.band_b[lane]);
+    }
     bench.clock();
     if (k >= DpdActuatorModel::LATENCY) {
       output.push_back(bench.out.sample[0]);
       output.push_back(bench.out.sample[1]);
+      output_sat.push_back(bench.seen.sat);
     }
   }
   bench.bypass = false;
 
+  // y[n] = sum over b of s_b[n - 2 - m_b] x LUT_b(q_b[n - 2 - m_b - l_b])
+  auto index_of = [&](int n, int kind) {
+    const double power_a = formula_power(input_a[n].i, input_a[n].q);
+    const double power_b = formula_power(input_b[n].i, input_b[n].q);
+    switch (kind) {
+      case 1: return formula_index(power_a);
+      case 2: return formula_index(power_b);
+      case 3: return formula_index(power_a + power_b);
+      default: return formula_index(formula_power(input[n].i, input[n].q));
+    }
+  };
+  std::vector<bool> kinds_seen(3 * 4, false);
+  int saturated = 0;
   for (int n = 16; n < 2 * clocks; n++) {
     Iq expected;
+    bool sample_sat = false;
     if (bypass_of[n / 2]) {
       expected = input[n];
     } else {
       int64_t sum_i = 0;
       int64_t sum_q = 0;
       for (int b = 0; b < BRANCHES; b++) {
-        const Iq d = input[n - 2 - bench.tap[b].mem_delay];
-        const Iq x = input[n - 2 - bench.tap[b].mem_delay - bench.tap[b].lag];
-        const Iq g = unpack_iq(uint32_t(table[b * 256 + formula_index(x)]));
-        sum_i += int64_t(d.i) * g.i - int64_t(d.q) * g.q;
-        sum_q += int64_t(d.i) * g.q + int64_t(d.q) * g.i;
+        const int at = n - 2 - bench.tap[b].mem_delay;
+        const Band data = bench.sources[b].source == 1   ? input_a[at]
+                          : bench.sources[b].source == 2 ? input_b[at]
+                                                         : Band{input[at].i, input[at].q};
+        const int index = index_of(at - bench.tap[b].lag, bench.sources[b].index);
+        const Iq g = unpack_iq(uint32_t(table[b * 256 + index]));
+        sum_i += int64_t(data.i) * g.i - int64_t(data.q) * g.q;
+        sum_q += int64_t(data.i) * g.q + int64_t(data.q) * g.i;
+        kinds_seen[bench.sources[b].source * 4 + bench.sources[b].index] = true;
       }
-      expected.i = int16_t(std::max<int64_t>(-32768, std::min<int64_t>(32767, (sum_i + 8192) >> 14)));
-      expected.q = int16_t(std::max<int64_t>(-32768, std::min<int64_t>(32767, (sum_q + 8192) >> 14)));
+      const int64_t round_i = (sum_i + 8192) >> 14;
+      const int64_t round_q = (sum_q + 8192) >> 14;
+      expected.i = int16_t(std::max<int64_t>(-32768, std::min<int64_t>(32767, round_i)));
+      expected.q = int16_t(std::max<int64_t>(-32768, std::min<int64_t>(32767, round_q)));
+      sample_sat = expected.i != round_i || expected.q != round_q;
     }
     if (output[n] != expected)
       bench.fail(format("sample %d: (%d, %d), formula gives (%d, %d)", n, output[n].i, output[n].q, expected.i,
                         expected.q));
+    saturated += sample_sat;
+    bench.samples_compared++;
+    bench.sat_events += sample_sat;
+    if (n % 2 == 1) {
+      if (output_sat[n / 2] != saturated)
+        bench.fail(format("beat %d: o_sat %d, formula gives %d", n / 2, output_sat[n / 2], saturated));
+      saturated = 0;
+    }
   }
+  if (BRANCHES == 12 && std::count(kinds_seen.begin(), kinds_seen.end(), true) != 12)
+    bench.fail("bench error: a pair of signal and index source unused");
 }
 
 // model-only: the fixed-point actuator against its double-precision twin, which
@@ -1333,10 +1493,13 @@ void test_engine_random(Bench &bench) {
   if (bench.withdrawals < 20) bench.fail(format("only %d withdrawals", bench.withdrawals));
 }
 
-// the port rules the module asserts: an engine write without ownership, and one while a swap
-// is pending, must each fire an assertion
+// the port rules the module asserts: an engine write without ownership, one while a swap is
+// pending, and a signal source of 3 at a swap must each fire an assertion
 void test_assertions(Bench &bench) {
-  for (int round = 0; round < 2; round++) {
+  static const char *const messages[] = {"no assertion on an engine write without i_lut_own",
+                                         "no assertion on an engine write while a swap is pending",
+                                         "no assertion on signal source 3 at a swap"};
+  for (int round = 0; round < 3; round++) {
     Bench probe(bench.rng());
     probe.count_assertions();
     Source source;
@@ -1346,6 +1509,15 @@ void test_assertions(Bench &bench) {
     if (round == 0) {
       engine_write(probe, 7, 0);
       probe.clocks(4);
+    } else if (round == 2) {
+      probe.sources[probe.rand_int(0, BRANCHES - 1)].source = 3;
+      source.until_sym = 4;
+      probe.swap_req = true;
+      for (int k = 0; k < 20; k++) {
+        probe.in = source.next(probe);
+        probe.clock();
+      }
+      if (probe.swaps != 1) bench.fail("bench error: no swap in the source probe");
     } else {
       probe.lut_own = true;
       probe.swap_req = true;
@@ -1358,9 +1530,7 @@ void test_assertions(Bench &bench) {
       }
       probe.clocks(4);
     }
-    if (probe.assertion_failures() <= before)
-      bench.fail(round == 0 ? "no assertion on an engine write without i_lut_own"
-                            : "no assertion on an engine write while a swap is pending");
+    if (probe.assertion_failures() <= before) bench.fail(messages[round]);
   }
 }
 
