@@ -88,21 +88,31 @@ module crb_tx_chain
 );
 
   localparam int PULSE_STAGE_LSB = PULSE_TAP_W;
+  localparam int SPLIT_MARK_W = 3;
 
-  crb_stream_t  duc_stream;
-  crb_stream_t  cfr_stream     [NUM_STAGES+1];
-  crb_stream_t  dpd_stream;
-  crb_stream_t  oc_stream;
+  crb_stream_t                          duc_stream;
+  crb_stream_t                          cfr_stream     [NUM_STAGES+1];
+  crb_stream_t                          dpd_stream;
+  crb_stream_t                          oc_stream;
 
-  logic         stage_bank     [  NUM_STAGES];
-  logic         stage_draining [  NUM_STAGES];
-  logic         stage_plan_done[  NUM_STAGES];
-  crb_mem_req_t stage_req      [  NUM_STAGES];
-  crb_mem_rsp_t stage_rsp      [  NUM_STAGES];
+  logic              [SPLIT_MARK_W-1:0] split_mark_in;
+  crb_iq_t                              split_sample_in[       LANES];
+  logic                                 split_valid;
+  logic              [SPLIT_MARK_W-1:0] split_mark;
+  crb_iq_t                              split_sample   [       LANES];
+  crb_band_iq_t                         split_band_a   [       LANES];
+  crb_band_iq_t                         split_band_b   [       LANES];
+  crb_split_stream_t                    split_stream;
 
-  crb_dpd_tap_t dpd_tap        [NUM_BRANCHES];
-  logic         tap_engine_r;
-  logic         dpd_bypass;
+  logic                                 stage_bank     [  NUM_STAGES];
+  logic                                 stage_draining [  NUM_STAGES];
+  logic                                 stage_plan_done[  NUM_STAGES];
+  crb_mem_req_t                         stage_req      [  NUM_STAGES];
+  crb_mem_rsp_t                         stage_rsp      [  NUM_STAGES];
+
+  crb_dpd_tap_t                         dpd_tap        [NUM_BRANCHES];
+  logic                                 tap_engine_r;
+  logic                                 dpd_bypass;
 
   // upconverter
   crb_duc #(
@@ -177,7 +187,45 @@ module crb_tx_chain
   assign o_pulse_bank = stage_bank[0];
   assign o_plan_done  = stage_plan_done[NUM_STAGES-1];
 
-  // predistortion, delays of the side whose request made the swap pending
+  // band split
+  always_comb begin
+    split_mark_in = {
+      cfr_stream[NUM_STAGES].sym, cfr_stream[NUM_STAGES].flip, cfr_stream[NUM_STAGES].dl
+    };
+    for (int k = 0; k < LANES; k++) begin
+      split_sample_in[k] = cfr_stream[NUM_STAGES].sample[k];
+    end
+  end
+
+  crb_band_split #(
+      .NUM_LANES(LANES),
+      .MARK_W   (SPLIT_MARK_W)
+  ) u_band_split (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_flush (i_flush),
+      .i_valid (cfr_stream[NUM_STAGES].valid),
+      .i_mark  (split_mark_in),
+      .i_sample(split_sample_in),
+      .o_valid (split_valid),
+      .o_mark  (split_mark),
+      .o_sample(split_sample),
+      .o_band_a(split_band_a),
+      .o_band_b(split_band_b)
+  );
+
+  always_comb begin
+    split_stream = SPLIT_STREAM_IDLE;
+    split_stream.valid = split_valid;
+    {split_stream.sym, split_stream.flip, split_stream.dl} = split_mark;
+    for (int k = 0; k < LANES; k++) begin
+      split_stream.sample[k] = split_sample[k];
+      split_stream.band_a[k] = split_band_a[k];
+      split_stream.band_b[k] = split_band_b[k];
+    end
+  end
+
+  // predistortion, branch settings of the side whose request made the swap pending
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       tap_engine_r <= 1'b0;
@@ -200,7 +248,7 @@ module crb_tx_chain
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
       .i_flush        (i_flush),
-      .i_stream       (cfr_stream[NUM_STAGES]),
+      .i_stream       (split_stream),
       .o_stream       (dpd_stream),
       .i_bypass       (dpd_bypass),
       .i_tap          (dpd_tap),
@@ -243,8 +291,16 @@ module crb_tx_chain
   assign o_running = duc_stream.valid;
 
   assign o_cfr_in  = duc_stream;
-  assign o_dpd_in  = cfr_stream[NUM_STAGES];
   assign o_dpd_out = dpd_stream;
+
+  // the splitter's delayed u, so that protection and statistics see the actuator's own input
+  always_comb begin
+    o_dpd_in.valid  = split_stream.valid;
+    o_dpd_in.sym    = split_stream.sym;
+    o_dpd_in.flip   = split_stream.flip;
+    o_dpd_in.dl     = split_stream.dl;
+    o_dpd_in.sample = split_stream.sample;
+  end
 
 `ifndef SYNTHESIS
   // verilog_format: off

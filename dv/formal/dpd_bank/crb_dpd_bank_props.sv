@@ -5,17 +5,17 @@ module crb_dpd_bank_props
 #(
     parameter int NUM_BRANCHES = 2
 ) (
-    input logic         i_clk,
-    input logic         i_rst_n,
-    input logic         i_flush,
-    input crb_stream_t  i_stream,
-    input logic         i_bypass,
-    input crb_dpd_tap_t i_tap          [NUM_BRANCHES],
-    input logic         i_swap_req,
-    input logic         i_swap_withdraw,
-    input crb_mem_req_t i_mem_req,
-    input logic         i_lut_own,
-    input crb_lut_wr_t  i_lut_wr
+    input logic              i_clk,
+    input logic              i_rst_n,
+    input logic              i_flush,
+    input crb_split_stream_t i_stream,
+    input logic              i_bypass,
+    input crb_dpd_tap_t      i_tap          [NUM_BRANCHES],
+    input logic              i_swap_req,
+    input logic              i_swap_withdraw,
+    input crb_mem_req_t      i_mem_req,
+    input logic              i_lut_own,
+    input crb_lut_wr_t       i_lut_wr
 );
 
   localparam int BANKS = 2;

@@ -5,22 +5,22 @@ module crb_dpd_bank_props_tb;
   localparam int NUM_BRANCHES = 2;
   localparam int CYCLES = 40000;
 
-  logic         clk;
-  logic         rst_n;
-  logic         flush;
-  crb_stream_t  stream;
-  logic         bypass;
-  crb_dpd_tap_t tap              [NUM_BRANCHES];
-  logic         swap_req;
-  logic         swap_withdraw;
-  crb_mem_req_t mem_req;
-  logic         lut_own;
-  crb_lut_wr_t  lut_wr;
-  int           own_clocks;
-  int           flips;
-  int           late_withdrawals;
-  int           bus_writes;
-  int           engine_writes;
+  logic              clk;
+  logic              rst_n;
+  logic              flush;
+  crb_split_stream_t stream;
+  logic              bypass;
+  crb_dpd_tap_t      tap              [NUM_BRANCHES];
+  logic              swap_req;
+  logic              swap_withdraw;
+  crb_mem_req_t      mem_req;
+  logic              lut_own;
+  crb_lut_wr_t       lut_wr;
+  int                own_clocks;
+  int                flips;
+  int                late_withdrawals;
+  int                bus_writes;
+  int                engine_writes;
 
   crb_dpd_bank_props #(
       .NUM_BRANCHES(NUM_BRANCHES)
@@ -81,10 +81,14 @@ module crb_dpd_bank_props_tb;
       stream.valid = $urandom_range(7) != 0;
       stream.sym = $urandom_range(5) == 0;
       stream.sample = {$urandom(), $urandom()};
+      stream.band_a = {2{17'($urandom()), 17'($urandom())}};
+      stream.band_b = {2{17'($urandom()), 17'($urandom())}};
       bypass = $urandom_range(15) == 0;
       for (int b = 0; b < NUM_BRANCHES; b++) begin
         tap[b].mem_delay = 2'($urandom_range(3));
         tap[b].lag = 3'($signed($urandom_range(4)) - 2);
+        tap[b].source = crb_dpd_source_e'($urandom_range(2));
+        tap[b].index = crb_dpd_index_e'($urandom_range(3));
       end
 
       if (own_clocks == 0) begin
