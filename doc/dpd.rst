@@ -151,11 +151,17 @@ belongs to ``sample[0]`` of its beat. The unit therefore pads its delay to an
 even number of samples, so that every output beat carries the samples of
 exactly one input beat and every marker stays on the sample it came with. A
 one-lane splitter pads its delay to an even number of samples as well, and
-the package gives ``LATENCY`` for each lane count.
+the function ``band_split_latency`` of the package ``crb_band_pkg`` gives
+``LATENCY`` for each lane count (28 for one lane).
 
-The full reset and ``i_flush`` clear ``valid`` and the side bits of every
-beat in flight. Every sample that entered in or before a clock with the reset
-or ``i_flush`` counts as zero in the halves of later samples.
+The output samples u, u_A and u_B of a beat whose ``valid`` is low are zero.
+The full reset and ``i_flush`` (the chain reset, a level) high in clock c
+have these effects:
+
+* Every beat that entered in clocks c - 17 to c leaves as an idle beat, with
+  ``valid``, the side bits and all samples zero.
+* Every sample that entered in or before clock c counts as zero in the halves
+  of the samples that enter after clock c.
 
 Ports
 -----
