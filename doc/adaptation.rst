@@ -643,8 +643,9 @@ the whole iteration (accumulation, solution and synthesis) uses that copy.
 Software writes during the iteration take effect at the next one. The branch
 settings of a LUT bank are written with the table and change with it at the
 swap marker, as the DPD actuator chapter describes, so a table and its
-settings are never used apart. The capture, alignment and solver settings are taken from
-the registers in the clock before the start pulse of the unit that uses them.
+settings are never used apart. The capture, alignment and solver settings are
+taken from the registers in the clock before the start pulse of the unit that
+uses them.
 
 Adaptation reset
 ----------------
@@ -1133,8 +1134,7 @@ Block 0x9000
      - INDEX
      - index source: 0 abs(u), 1 abs(u_A), 2 abs(u_B), 3 joint magnitude
 
-A refusal is decided on the fields after the byte lanes are merged, and a
-refused write changes no field of the register. The
+A refusal is decided on the fields after the byte lanes are merged. The
 coefficient registers read the solver's store. It holds the last solution
 from the clock of the solver's done pulse through the clock of the next start
 pulse. It reads zero from the clock after a start pulse to the clock before

@@ -155,16 +155,16 @@ the function ``band_split_latency`` of the package ``crb_band_pkg`` gives
 ``LATENCY`` for each lane count (28 for one lane).
 
 The output samples u, u_A and u_B of a beat whose ``valid`` is low are zero.
-The full reset and ``i_flush`` (the chain reset, a level) high in clock c
-have these effects:
+A clock c with the full reset (``i_rst_n`` low) or with ``i_flush`` (the chain
+reset, a level) high has these effects:
 
 * Every beat that entered in clocks c - 17 to c leaves as an idle beat, with
   ``valid``, the side bits and all samples zero.
 * Every sample that entered in or before clock c counts as zero in the halves
   of the samples that enter after clock c.
 
-Ports
------
+Actuator ports
+--------------
 
 .. list-table:: Ports of crb_dpd_actuator
    :header-rows: 1

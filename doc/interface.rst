@@ -983,15 +983,13 @@ states.
        joint magnitude of u_A and u_B
 
 u is the DPD actuator input, u_A and u_B its negative and positive frequency
-halves from the band splitter (DPD actuator, Band splitter). A write that
-leaves LAG out of range or SOURCE at 3 after the byte lanes are merged answers
-``o_pslverr`` and changes no field of the register. The shadow set is copied
-into the active set by the predistorter at a LUT swap, all four fields of
-every branch together with the table bank. The active set reads back what the
-predistorter uses. The reset values give release 1.0's predistorter, every
+halves from the band splitter (DPD actuator, Band splitter). The shadow set is
+copied into the active set by the predistorter at a LUT swap, all four fields
+of every branch together with the table bank. The active set reads back what
+the predistorter uses. The reset values give release 1.0's predistorter, every
 branch on u and abs(u). The engine's branch table CRB_ADAPT_TAP(b) holds the
-same four fields at the same bits, with the same reset of SOURCE and INDEX
-and the same refusals (Adaptation engine, Block 0x9000).
+same four fields at the same bits, with the same reset of SOURCE and INDEX and
+the same refusals (Adaptation engine, Block 0x9000).
 
 .. list-table:: Output conditioner fields
    :header-rows: 1
