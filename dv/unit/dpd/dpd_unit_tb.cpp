@@ -32,19 +32,6 @@ constexpr int STREAM_WORDS = 7;
 constexpr int TAP_WORDS = (NUM_BRANCHES_MAX * TAP_BITS + 31) / 32;
 constexpr uint64_t WATCHDOG_CLOCKS = 2000000;
 
-// a band sample part, 17-bit signed
-struct Band {
-  int32_t i = 0;
-  int32_t q = 0;
-};
-
-// signal and index source of a branch
-struct TapSources {
-  int source = 0;
-  int index = 0;
-  bool operator==(const TapSources &o) const { return source == o.source && index == o.index; }
-};
-
 // bit fields of the wide ports, least significant word first
 void set_bits(uint32_t *words, int position, int width, uint64_t value) {
   for (int k = 0; k < width; k++) {
@@ -134,8 +121,8 @@ public:
 
   // inputs for the coming clock
   Beat in;
-  Band band_a[2];
-  Band band_b[2];
+  BandIq band_a[2];
+  BandIq band_b[2];
   bool rst_n = true;
   bool flush = false;
   bool bypass = false;
@@ -144,9 +131,12 @@ public:
   bool lut_own = false;
   MemReq req;
   DpdTap tap[NUM_BRANCHES_MAX];
-  TapSources sources[NUM_BRANCHES_MAX];
   // branches take random signal and index sources in random_taps
-  bool band_sources = false;
+  bool band_sources = true;
+  // the model sees u_A and u_B; without them it is the one-band actuator of release 1.0
+  bool model_bands = true;
+  // the assertion probe drives signal source 3, which the model never sees
+  bool source_three = false;
 
   // engine write of the coming clock, one entry of every branch
   bool engine_valid = false;
@@ -155,15 +145,11 @@ public:
   uint32_t engine_data[NUM_BRANCHES_MAX] = {};
 
   bool compare_samples = false;
-  // the model's output samples are compared only while every branch reads u
-  bool model_samples = true;
 
   // outputs seen in the last clock
   Beat out;
   Beat expected;
   DpdActuatorModel::Events seen;
-  TapSources seen_sources[NUM_BRANCHES_MAX];
-  TapSources active_sources[NUM_BRANCHES_MAX];
   MemRsp seen_rsp;
   MemRsp last_rsp;
   bool rsp_due = false;
@@ -183,6 +169,8 @@ public:
   int requests_in_reset = 0;
   int responses_cut = 0;
   std::vector<bool> index_seen = std::vector<bool>(256, false);
+  std::vector<bool> band_index_seen = std::vector<bool>(3 * 256, false);
+  std::vector<bool> pair_active = std::vector<bool>(3 * 4, false);
   int swaps = 0;
   int refused_writes = 0;
   int writes_after_flip = 0;
@@ -230,7 +218,6 @@ private:
   bool previous_bank = false;
   bool previous_pending = false;
   DpdTap previous_tap[NUM_BRANCHES_MAX];
-  TapSources previous_sources[NUM_BRANCHES_MAX];
 };
 
 void Bench::drive() {
@@ -261,7 +248,7 @@ void Bench::drive() {
   // crb_dpd_tap_t: source, index, mem_delay, lag
   uint32_t taps[TAP_WORDS + 1] = {};
   for (int b = 0; b < BRANCHES; b++) {
-    const uint64_t field = uint64_t(sources[b].source & 3) << 7 | uint64_t(sources[b].index & 3) << 5 |
+    const uint64_t field = uint64_t(tap[b].source & 3) << 7 | uint64_t(tap[b].index & 3) << 5 |
                            uint64_t(tap[b].mem_delay & 3) << 3 | uint64_t(tap[b].lag & 7);
     set_bits(taps, TAP_BITS * b, TAP_BITS, field);
   }
@@ -290,8 +277,8 @@ void Bench::sample() {
     const int field = int(get_bits(taps, TAP_BITS * b, TAP_BITS));
     seen.tap_active[b].mem_delay = field >> 3 & 3;
     seen.tap_active[b].lag = (field & 4) ? (field & 7) - 8 : (field & 7);
-    seen_sources[b].source = field >> 7 & 3;
-    seen_sources[b].index = field >> 5 & 3;
+    seen.tap_active[b].source = field >> 7 & 3;
+    seen.tap_active[b].index = field >> 5 & 3;
   }
 
   const uint64_t rsp = top->o_mem_rsp;
@@ -327,14 +314,31 @@ void Bench::clock() {
       responses.push_back({cycle + MEM_RSP_LATENCY, rsp, req, shadow, false, lut_own});
     }
     if (in.valid && !flush)
-      for (int lane = 0; lane < 2; lane++) index_seen[DpdActuatorModel::magnitude_index(in.sample[lane])] = true;
+      for (int lane = 0; lane < 2; lane++) {
+        index_seen[DpdActuatorModel::magnitude_index(in.sample[lane])] = true;
+        band_index_seen[DpdActuatorModel::magnitude_index(band_a[lane])] = true;
+        band_index_seen[256 + DpdActuatorModel::magnitude_index(band_b[lane])] = true;
+        band_index_seen[512 + DpdActuatorModel::power_index(DpdActuatorModel::power(band_a[lane]) +
+                                                            DpdActuatorModel::power(band_b[lane]))] = true;
+      }
     model.set_bypass(bypass);
     model.set_flush(flush);
     model.set_swap_req(swap_req);
     model.set_swap_withdraw(withdraw);
     model.set_engine_write(engine_valid, engine_entry, engine_data);
-    for (int b = 0; b < BRANCHES; b++) model.set_tap(b, tap[b]);
-    expected = model.step(in);
+    // the registers refuse signal source 3 and the model rejects it, so only the design sees it
+    for (int b = 0; b < BRANCHES; b++) {
+      DpdTap model_tap = tap[b];
+      if (model_tap.source == 3) model_tap.source = 0;
+      model.set_tap(b, model_tap);
+    }
+    SplitBeat split;
+    split.beat = in;
+    for (int lane = 0; model_bands && lane < 2; lane++) {
+      split.band_a[lane] = band_a[lane];
+      split.band_b[lane] = band_b[lane];
+    }
+    expected = model.step(split);
 
     // bench's own record: the write lands in the bank that is shadow in the next clock
     if (engine_valid) {
@@ -356,9 +360,11 @@ void Bench::clock() {
   top->eval();
   context->timeInc(1);
 
-  if (!rst_n)
-    for (auto &active : active_sources) active = TapSources{};
   if (rst_n && model.events().swap_done) {
+    for (int b = 0; b < BRANCHES; b++) {
+      const DpdTap &active = model.events().tap_active[b];
+      pair_active[active.source * 4 + active.index] = true;
+    }
     if (swap_req) requests_at_done++;
     swaps++;
     last_flip_cycle = cycle;
@@ -379,7 +385,7 @@ void Bench::compare() {
     fail(format("markers seen v%d s%d f%d d%d expected v%d s%d f%d d%d", out.valid, out.sym,
                 out.flip, out.dl, expected.valid, expected.sym, expected.flip, expected.dl));
 
-  if (!expected.valid || (compare_samples && model_samples)) {
+  if (!expected.valid || compare_samples) {
     if (expected.valid) samples_compared += 2;
     for (int lane = 0; lane < 2; lane++)
       if (out.sample[lane] != expected.sample[lane])
@@ -387,7 +393,7 @@ void Bench::compare() {
                     out.sample[lane].i, out.sample[lane].q, expected.sample[lane].i,
                     expected.sample[lane].q, expected.valid));
   }
-  if (compare_samples && model_samples) {
+  if (compare_samples) {
     if (seen.sat != ev.sat) fail(format("o_sat %d expected %d", seen.sat, ev.sat));
     sat_events += ev.sat;
   }
@@ -398,36 +404,30 @@ void Bench::compare() {
       if (seen.bank == previous_bank || !previous_pending || seen.swap_pending)
         fail("o_swap_done without a bank flip out of a pending swap");
       for (int b = 0; b < BRANCHES; b++)
-        if (!(seen.tap_active[b] == previous_tap[b]) || !(seen_sources[b] == previous_sources[b]))
-          fail(format("o_tap_active[%d] is not the i_tap of the swap", b));
+        if (!(seen.tap_active[b] == previous_tap[b])) fail(format("o_tap_active[%d] is not the i_tap of the swap", b));
     } else if (seen.bank != previous_bank) {
       fail("o_bank flipped without o_swap_done");
     }
   }
-  if (ev.swap_done)
-    for (int b = 0; b < BRANCHES; b++) active_sources[b] = previous_sources[b];
   previous_known = true;
   previous_bank = seen.bank;
   previous_pending = seen.swap_pending;
-  for (int b = 0; b < BRANCHES; b++) {
-    previous_tap[b] = tap[b];
-    previous_sources[b] = sources[b];
-  }
+  for (int b = 0; b < BRANCHES; b++) previous_tap[b] = tap[b];
 
   if (seen.swap_pending != ev.swap_pending)
     fail(format("o_swap_pending %d expected %d", seen.swap_pending, ev.swap_pending));
   if (seen.swap_done != ev.swap_done)
     fail(format("o_swap_done %d expected %d", seen.swap_done, ev.swap_done));
   if (seen.bank != ev.bank) fail(format("o_bank %d expected %d", seen.bank, ev.bank));
-  for (int b = 0; b < BRANCHES; b++)
-    if (!(seen.tap_active[b] == ev.tap_active[b]))
-      fail(format("o_tap_active[%d] mem %d lag %d expected mem %d lag %d", b,
-                  seen.tap_active[b].mem_delay, seen.tap_active[b].lag, ev.tap_active[b].mem_delay,
-                  ev.tap_active[b].lag));
-  for (int b = 0; b < BRANCHES; b++)
-    if (!(seen_sources[b] == active_sources[b]))
-      fail(format("o_tap_active[%d] source %d index %d expected source %d index %d", b, seen_sources[b].source,
-                  seen_sources[b].index, active_sources[b].source, active_sources[b].index));
+  for (int b = 0; b < BRANCHES; b++) {
+    DpdTap expected_tap = ev.tap_active[b];
+    if (source_three && seen.tap_active[b].source == 3 && expected_tap.source == 0) expected_tap.source = 3;
+    if (!(seen.tap_active[b] == expected_tap))
+      fail(format("o_tap_active[%d] mem %d lag %d source %d index %d expected mem %d lag %d source %d index %d", b,
+                  seen.tap_active[b].mem_delay, seen.tap_active[b].lag, seen.tap_active[b].source,
+                  seen.tap_active[b].index, expected_tap.mem_delay, expected_tap.lag, expected_tap.source,
+                  expected_tap.index));
+  }
 
   // memory responses, exactly MEM_RSP_LATENCY clocks after the request
   if (!responses.empty() && responses.front().due == cycle) {
@@ -512,19 +512,19 @@ Iq random_sample(Bench &bench, int mode) {
 
 // u_A and u_B of one sample, independent of u: mostly moderate levels, some full-range
 // 17-bit parts, some clamp edges and some joint magnitudes near full scale
-void random_bands(Bench &bench, Band &a, Band &b) {
+void random_bands(Bench &bench, BandIq &a, BandIq &b) {
   static const int32_t edges[] = {-65536, -32769, -32768, -32767, -1, 0, 1, 32767, 32768, 65535, 23170, -23170};
   auto polar = [&](double magnitude) {
     const double phase = std::uniform_real_distribution<double>(0, 6.283185307179586)(bench.rng);
-    return Band{int32_t(std::lround(magnitude * std::cos(phase))), int32_t(std::lround(magnitude * std::sin(phase)))};
+    return BandIq{int32_t(std::lround(magnitude * std::cos(phase))), int32_t(std::lround(magnitude * std::sin(phase)))};
   };
   const int mode = bench.rand_int(0, 9);
   if (mode < 5) {
     a = polar(std::uniform_real_distribution<double>(0, 0.75)(bench.rng) * 32768);
     b = polar(std::uniform_real_distribution<double>(0, 0.75)(bench.rng) * 32768);
   } else if (mode < 7) {
-    a = Band{bench.rand_int(-65536, 65535), bench.rand_int(-65536, 65535)};
-    b = Band{bench.rand_int(-65536, 65535), bench.rand_int(-65536, 65535)};
+    a = BandIq{bench.rand_int(-65536, 65535), bench.rand_int(-65536, 65535)};
+    b = BandIq{bench.rand_int(-65536, 65535), bench.rand_int(-65536, 65535)};
   } else if (mode < 9) {
     // joint power near 2^30, where the joint index reaches its clamp
     const double joint = std::uniform_real_distribution<double>(0.99, 1.01)(bench.rng) * 32768;
@@ -532,8 +532,8 @@ void random_bands(Bench &bench, Band &a, Band &b) {
     a = polar(joint * std::cos(angle));
     b = polar(joint * std::sin(angle));
   } else {
-    a = Band{edges[bench.rand_int(0, 11)], edges[bench.rand_int(0, 11)]};
-    b = Band{edges[bench.rand_int(0, 11)], edges[bench.rand_int(0, 11)]};
+    a = BandIq{edges[bench.rand_int(0, 11)], edges[bench.rand_int(0, 11)]};
+    b = BandIq{edges[bench.rand_int(0, 11)], edges[bench.rand_int(0, 11)]};
   }
 }
 
@@ -613,7 +613,8 @@ void random_taps(Bench &bench) {
   for (int b = 0; b < BRANCHES; b++) {
     bench.tap[b].mem_delay = bench.rand_int(0, 3);
     bench.tap[b].lag = bench.rand_int(-2, 2);
-    bench.sources[b] = bench.band_sources ? TapSources{bench.rand_int(0, 2), bench.rand_int(0, 3)} : TapSources{};
+    bench.tap[b].source = bench.band_sources ? bench.rand_int(0, 2) : 0;
+    bench.tap[b].index = bench.band_sources ? bench.rand_int(0, 3) : 0;
   }
 }
 
@@ -791,10 +792,27 @@ void run_random(Bench &bench, const RandomOptions &options) {
   if (unseen) bench.fail(format("%d table indices never addressed", int(unseen)));
 }
 
+// every branch on u and idx(u) with u_A and u_B running: the release 1.0 actuator, which the model
+// gives without the bands
 void test_random(Bench &bench) {
   RandomOptions options;
   options.style = 0;
+  bench.band_sources = false;
+  bench.model_bands = false;
   run_random(bench, options);
+}
+
+// random signal and index sources on every branch, changed between swaps, and every index of
+// u_A, u_B and the joint power addressed
+void test_random_bands(Bench &bench) {
+  RandomOptions options;
+  options.style = 0;
+  options.tap_change = 0.01;
+  run_random(bench, options);
+  const auto unseen = std::count(bench.band_index_seen.begin(), bench.band_index_seen.end(), false);
+  if (unseen) bench.fail(format("%d band or joint indices never addressed", int(unseen)));
+  const auto unused = std::count(bench.pair_active.begin(), bench.pair_active.end(), false);
+  if (unused) bench.fail(format("%d pairs of signal and index source never active", int(unused)));
 }
 
 void test_random_wide(Bench &bench) {
@@ -840,6 +858,7 @@ void test_bank_signature(Bench &bench) {
   source.sym_max = 90;
   source.constant = true;
   source.constant_value = Iq{16384, 0};
+  bench.band_sources = false;
   random_taps(bench);
 
   bench.do_reset(8);
@@ -960,6 +979,7 @@ void test_saturation(Bench &bench) {
   Source source;
   source.constant = true;
   source.constant_value = Iq{29491, 0};
+  bench.band_sources = false;
   random_taps(bench);
   bench.do_reset(8);
   bench.clocks(4);
@@ -1164,20 +1184,17 @@ void test_reset(Bench &bench) {
 
 // the transfer function recomputed here from the bench's own record of the
 // active tables, the input samples and LATENCY, without the model's pipeline
-int formula_index(double power) { return std::min(255, int(std::floor(std::sqrt(power) / 128.0))); }
-
-double formula_power(int64_t i, int64_t q) { return double(i * i + q * q); }
+int formula_index(const Iq &s) {
+  const double power = double(s.i) * s.i + double(s.q) * s.q;
+  return std::min(255, int(std::floor(std::sqrt(power) / 128.0)));
+}
 
 void test_formula(Bench &bench) {
   Source source;
-  bench.band_sources = true;
+  bench.band_sources = false;
   random_taps(bench);
-  // twelve branches take every pair of signal and index source once
-  if (BRANCHES == 12)
-    for (int b = 0; b < BRANCHES; b++) bench.sources[b] = TapSources{b % 3, b / 3};
   bring_up(bench, source, 0);
   bench.compare_samples = true;
-  bench.model_samples = false;
   source.sym_min = 100000;
   source.sym_max = 100000;
   source.until_sym = 100000;
@@ -1190,10 +1207,7 @@ void test_formula(Bench &bench) {
   // the active bank was the shadow bank before the last swap
   const TableRecord &table = bench.shadow_known[active];
   std::vector<Iq> input;
-  std::vector<Band> input_a;
-  std::vector<Band> input_b;
   std::vector<Iq> output;
-  std::vector<int> output_sat;
   const int clocks = 100000;
   std::vector<bool> bypass_of(clocks, false);
   for (int k = 0; k < clocks + DpdActuatorModel::LATENCY; k++) {
@@ -1201,72 +1215,37 @@ void test_formula(Bench &bench) {
     if (k < clocks) bypass_of[k] = bench.bypass;
     bench.in = source.next(bench);
     if (bench.chance(0.1)) bench.in.sample[bench.rand_int(0, 1)] = Iq{int16_t(-32768), int16_t(-32768)};
-    for (int lane = 0; lane < 2; lane++) {
-      input.push_back(bench.in.sample[lane]);
-      input_a.push_back(bench.band_a[lane]);
-      input_b.push_back(bench.band_b[lane]);
-    }
+    input.push_back(bench.in.sample[0]);
+    input.push_back(bench.in.sample[1]);
     bench.clock();
     if (k >= DpdActuatorModel::LATENCY) {
       output.push_back(bench.out.sample[0]);
       output.push_back(bench.out.sample[1]);
-      output_sat.push_back(bench.seen.sat);
     }
   }
   bench.bypass = false;
 
-  // y[n] = sum over b of s_b[n - 2 - m_b] x LUT_b(q_b[n - 2 - m_b - l_b])
-  auto index_of = [&](int n, int kind) {
-    const double power_a = formula_power(input_a[n].i, input_a[n].q);
-    const double power_b = formula_power(input_b[n].i, input_b[n].q);
-    switch (kind) {
-      case 1: return formula_index(power_a);
-      case 2: return formula_index(power_b);
-      case 3: return formula_index(power_a + power_b);
-      default: return formula_index(formula_power(input[n].i, input[n].q));
-    }
-  };
-  std::vector<bool> kinds_seen(3 * 4, false);
-  int saturated = 0;
   for (int n = 16; n < 2 * clocks; n++) {
     Iq expected;
-    bool sample_sat = false;
     if (bypass_of[n / 2]) {
       expected = input[n];
     } else {
       int64_t sum_i = 0;
       int64_t sum_q = 0;
       for (int b = 0; b < BRANCHES; b++) {
-        const int at = n - 2 - bench.tap[b].mem_delay;
-        const Band data = bench.sources[b].source == 1   ? input_a[at]
-                          : bench.sources[b].source == 2 ? input_b[at]
-                                                         : Band{input[at].i, input[at].q};
-        const int index = index_of(at - bench.tap[b].lag, bench.sources[b].index);
-        const Iq g = unpack_iq(uint32_t(table[b * 256 + index]));
-        sum_i += int64_t(data.i) * g.i - int64_t(data.q) * g.q;
-        sum_q += int64_t(data.i) * g.q + int64_t(data.q) * g.i;
-        kinds_seen[bench.sources[b].source * 4 + bench.sources[b].index] = true;
+        const Iq d = input[n - 2 - bench.tap[b].mem_delay];
+        const Iq x = input[n - 2 - bench.tap[b].mem_delay - bench.tap[b].lag];
+        const Iq g = unpack_iq(uint32_t(table[b * 256 + formula_index(x)]));
+        sum_i += int64_t(d.i) * g.i - int64_t(d.q) * g.q;
+        sum_q += int64_t(d.i) * g.q + int64_t(d.q) * g.i;
       }
-      const int64_t round_i = (sum_i + 8192) >> 14;
-      const int64_t round_q = (sum_q + 8192) >> 14;
-      expected.i = int16_t(std::max<int64_t>(-32768, std::min<int64_t>(32767, round_i)));
-      expected.q = int16_t(std::max<int64_t>(-32768, std::min<int64_t>(32767, round_q)));
-      sample_sat = expected.i != round_i || expected.q != round_q;
+      expected.i = int16_t(std::max<int64_t>(-32768, std::min<int64_t>(32767, (sum_i + 8192) >> 14)));
+      expected.q = int16_t(std::max<int64_t>(-32768, std::min<int64_t>(32767, (sum_q + 8192) >> 14)));
     }
     if (output[n] != expected)
       bench.fail(format("sample %d: (%d, %d), formula gives (%d, %d)", n, output[n].i, output[n].q, expected.i,
                         expected.q));
-    saturated += sample_sat;
-    bench.samples_compared++;
-    bench.sat_events += sample_sat;
-    if (n % 2 == 1) {
-      if (output_sat[n / 2] != saturated)
-        bench.fail(format("beat %d: o_sat %d, formula gives %d", n / 2, output_sat[n / 2], saturated));
-      saturated = 0;
-    }
   }
-  if (BRANCHES == 12 && std::count(kinds_seen.begin(), kinds_seen.end(), true) != 12)
-    bench.fail("bench error: a pair of signal and index source unused");
 }
 
 // model-only: the fixed-point actuator against its double-precision twin, which
@@ -1278,7 +1257,12 @@ void test_float_twin(Bench &bench) {
     DpdActuatorFloatModel twin(BRANCHES);
     std::array<DpdTap, NUM_BRANCHES_MAX> taps{};
     for (int b = 0; b < BRANCHES; b++) {
+      // the first round keeps every branch on u and idx(u)
       taps[b] = DpdTap{bench.rand_int(0, 3), bench.rand_int(-2, 2)};
+      if (round > 0) {
+        taps[b].source = bench.rand_int(0, 2);
+        taps[b].index = bench.rand_int(0, 3);
+      }
       fixed.set_tap(b, taps[b]);
       twin.set_tap(b, taps[b]);
       for (int e = 0; e < 256; e++) {
@@ -1302,16 +1286,24 @@ void test_float_twin(Bench &bench) {
 
     std::deque<std::array<std::complex<double>, 2>> expected;
     for (int k = 0; k < 4000; k++) {
-      Beat in;
-      in.valid = true;
+      SplitBeat in;
+      in.beat.valid = true;
       for (int lane = 0; lane < 2; lane++) {
-        in.sample[lane] = random_sample(bench, 1);
-        in.sample[lane].i = int16_t(in.sample[lane].i / 2);
-        in.sample[lane].q = int16_t(in.sample[lane].q / 2);
+        Iq &sample = in.beat.sample[lane];
+        sample = random_sample(bench, 1);
+        sample.i = int16_t(sample.i / 2);
+        sample.q = int16_t(sample.q / 2);
+        random_bands(bench, in.band_a[lane], in.band_b[lane]);
+        in.band_a[lane] = BandIq{in.band_a[lane].i / 2, in.band_a[lane].q / 2};
+        in.band_b[lane] = BandIq{in.band_b[lane].i / 2, in.band_b[lane].q / 2};
       }
       std::array<std::complex<double>, 2> ideal;
+      auto complex_of = [](int32_t i, int32_t q) { return std::complex<double>(i / 32768.0, q / 32768.0); };
       for (int lane = 0; lane < 2; lane++)
-        ideal[lane] = twin.step({in.sample[lane].i / 32768.0, in.sample[lane].q / 32768.0}) * 32768.0;
+        ideal[lane] = twin.step(complex_of(in.beat.sample[lane].i, in.beat.sample[lane].q),
+                                complex_of(in.band_a[lane].i, in.band_a[lane].q),
+                                complex_of(in.band_b[lane].i, in.band_b[lane].q)) *
+                      32768.0;
       expected.push_back(ideal);
       const Beat out = fixed.step(in);
       if (expected.size() <= size_t(DpdActuatorModel::LATENCY)) continue;
@@ -1510,7 +1502,8 @@ void test_assertions(Bench &bench) {
       engine_write(probe, 7, 0);
       probe.clocks(4);
     } else if (round == 2) {
-      probe.sources[probe.rand_int(0, BRANCHES - 1)].source = 3;
+      probe.source_three = true;
+      probe.tap[probe.rand_int(0, BRANCHES - 1)].source = 3;
       source.until_sym = 4;
       probe.swap_req = true;
       for (int k = 0; k < 20; k++) {
@@ -1542,6 +1535,7 @@ struct Test {
 const Test TESTS[] = {
     {"mem_access", test_mem_access},
     {"random", test_random},
+    {"random_bands", test_random_bands},
     {"random_wide", test_random_wide},
     {"bank_signature", test_bank_signature},
     {"pending_refusal", test_pending_refusal},
