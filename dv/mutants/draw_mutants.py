@@ -6,7 +6,7 @@ least one operator of the fixed list applies to. Control and datapath lines are 
 separately with shuf from a seeded byte stream, so the draw is repeatable. Rows already
 in the table are kept and their lines are not drawn again. Files named with --files get
 at least one row each, in the class that keeps the split even, and within a file listed
-in RANGES only the named lines are drawn.
+in RANGES, or given line ranges with --ranges, only the named lines are drawn.
 """
 
 import argparse
@@ -25,7 +25,8 @@ HEADER = "id\tunit\tclass\tfile\tline\toperator\told\tnew\ttest"
 UNITS = {
     "duc": (["rtl/duc/*.sv", "rtl/top/crb_timing.sv"], "tb-test"),
     "cfr": (["rtl/cfr/*.sv"], "cfr-unit"),
-    "dpd": (["rtl/dpd/*.sv"], "dpd-unit"),
+    "dpd": (["rtl/dpd/crb_dpd_*.sv"], "dpd-unit"),
+    "band": (["rtl/dpd/crb_band_*.sv"], "band-unit"),
     "oc": (["rtl/oc/*.sv", "rtl/top/crb_dac_port.sv"], "oc-unit"),
     "ctrl": (["rtl/ctrl/*.sv"], "tb-test"),
     "top": (["rtl/top/crb_tx_chain.sv", "rtl/top/crb_dfe_top.sv"], "tb-test"),
@@ -42,6 +43,7 @@ UNITS = {
 GENERATED = {
     "rtl/adapt/capture/crb_align_interp_pkg.sv",
     "rtl/adapt/solver/crb_solver_table_pkg.sv",
+    "rtl/dpd/crb_band_coef_pkg.sv",
     "rtl/duc/crb_duc_coef_pkg.sv",
     "rtl/oc/crb_oc_table_pkg.sv",
     "rtl/pkg/crb_rsqrt_seed_pkg.sv",
@@ -167,7 +169,17 @@ def main():
     parser.add_argument("--scratch", default=str(ROOT / "build" / "mutants"))
     parser.add_argument("--units", nargs="*", help="draw only from these units")
     parser.add_argument("--files", nargs="*", help="draw at least one line from each of these files")
+    parser.add_argument("--ranges", nargs="*", default=[], metavar="FILE:FIRST-LAST",
+                        help="line ranges of a file named with --files, in place of its RANGES entry")
     args = parser.parse_args()
+
+    ranges = dict(RANGES)
+    given = {}
+    for item in args.ranges:
+        name, _, span = item.rpartition(":")
+        first, _, last = span.partition("-")
+        given.setdefault(name, []).append((int(first), int(last or first)))
+    ranges.update(given)
 
     scratch = pathlib.Path(args.scratch)
     scratch.mkdir(parents=True, exist_ok=True)
@@ -188,8 +200,8 @@ def main():
                 for number, text in candidate_lines(path):
                     if (relative, str(number)) in taken or not applicable(text):
                         continue
-                    if args.files and relative in RANGES and not any(
-                            first <= number <= last for first, last in RANGES[relative]):
+                    if args.files and relative in ranges and not any(
+                            first <= number <= last for first, last in ranges[relative]):
                         continue
                     entry = f"{unit}\t{relative}\t{number}"
                     pools[classify(unit, text)].append(entry)

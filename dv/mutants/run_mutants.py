@@ -27,6 +27,7 @@ BUILD_TARGET = {
     "tb-test": "tb-build-reduced",
     "cfr-unit": "cfr-unit-build",
     "dpd-unit": "dpd-unit-build",
+    "band-unit": "band-unit-build",
     "oc-unit": "oc-unit-build",
     "accum-unit": "accum-unit-build",
     "solver-unit": "solver-unit-build",
