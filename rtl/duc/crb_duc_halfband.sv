@@ -17,12 +17,11 @@ module crb_duc_halfband
   localparam int GROUPS = HB_TAPS / HB_GROUP;
   localparam int GROUP_W = $clog2(GROUPS);
   localparam int HALF_GROUP = HB_GROUP / 2;
+  localparam int HALVES = 2;
   // the plain-delay phase is read two slots after its sample was shifted in
   localparam int ODD_TAP = HB_DELAY + 2;
   localparam int ROUNDED_W = HB_ACC_W - ROUND_SHIFT;
   localparam logic signed [HB_ACC_W-1:0] ROUND_HALF = HB_ACC_W'(2 ** (ROUND_SHIFT - 1));
-  localparam logic signed [ROUNDED_W-1:0] SAMPLE_MAX = ROUNDED_W'(2 ** (SAMPLE_W - 1) - 1);
-  localparam logic signed [ROUNDED_W-1:0] SAMPLE_MIN = -SAMPLE_MAX - ROUNDED_W'(1);
 
   crb_iq_t                     history_r  [ HB_TAPS];
   logic        [  GROUP_W-1:0] group;
@@ -30,8 +29,8 @@ module crb_duc_halfband
   logic signed [   COEF_W-1:0] coef_r     [HB_GROUP];
   logic signed [PRODUCT_W-1:0] product_i_r[HB_GROUP];
   logic signed [PRODUCT_W-1:0] product_q_r[HB_GROUP];
-  logic signed [ HB_SUM_W-1:0] sum_i_r    [       2];
-  logic signed [ HB_SUM_W-1:0] sum_q_r    [       2];
+  logic signed [ HB_SUM_W-1:0] sum_i_r    [  HALVES];
+  logic signed [ HB_SUM_W-1:0] sum_q_r    [  HALVES];
   logic signed [ HB_ACC_W-1:0] group_i;
   logic signed [ HB_ACC_W-1:0] group_q;
   logic signed [ HB_ACC_W-1:0] acc_i_r;
@@ -43,24 +42,12 @@ module crb_duc_halfband
   crb_iq_t                     odd_r;
   logic                        sat_r;
 
-  function automatic crb_real_t hb_round_saturate(logic signed [HB_ACC_W-1:0] value,
-                                                  output logic sat);
-    logic signed [HB_ACC_W-1:0] rounded;
+  function automatic logic signed [SAT_IN_W-1:0] hb_round(logic signed [HB_ACC_W-1:0] value);
+    logic signed [ HB_ACC_W-1:0] rounded;
     logic signed [ROUNDED_W-1:0] shifted;
-    logic above;
-    logic below;
     rounded = value + ROUND_HALF;
     shifted = ROUNDED_W'(rounded >>> ROUND_SHIFT);
-    above = shifted > SAMPLE_MAX;
-    below = shifted < SAMPLE_MIN;
-    sat = above || below;
-    if (above) begin
-      return crb_real_t'(SAMPLE_MAX);
-    end
-    if (below) begin
-      return crb_real_t'(SAMPLE_MIN);
-    end
-    return crb_real_t'(shifted);
+    return shifted;
   endfunction
 
   // input history, newest first
@@ -104,7 +91,7 @@ module crb_duc_halfband
 
   // two levels of the group sum
   always_ff @(posedge i_clk) begin
-    for (int h = 0; h < 2; h++) begin
+    for (int h = 0; h < HALVES; h++) begin
       sum_i_r[h] <= (HB_SUM_W'(product_i_r[h*HALF_GROUP]) + HB_SUM_W'(product_i_r[h*HALF_GROUP+1]))
                   + (HB_SUM_W'(product_i_r[h*HALF_GROUP+2])
                    + HB_SUM_W'(product_i_r[h*HALF_GROUP+3]));
@@ -132,8 +119,8 @@ module crb_duc_halfband
 
   // round and hold one slot
   always_comb begin
-    even_nxt.i = hb_round_saturate(acc_i_r, sat_i);
-    even_nxt.q = hb_round_saturate(acc_q_r, sat_q);
+    even_nxt.i = saturate_sample(hb_round(acc_i_r), sat_i);
+    even_nxt.q = saturate_sample(hb_round(acc_q_r), sat_q);
   end
 
   always_ff @(posedge i_clk) begin

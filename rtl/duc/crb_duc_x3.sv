@@ -16,11 +16,10 @@ module crb_duc_x3
   // u[2n + 1] at index 0, u[2n] at index 1, older samples behind
   localparam int HISTORY = X3_PHASE_TAPS + 1;
   localparam int HALF_TAPS = X3_PHASE_TAPS / 2;
+  localparam int HALVES = 2;
   localparam int PHASE_W = $clog2(X3_PHASES);
   localparam int ROUNDED_W = X3_SUM_W - ROUND_SHIFT;
   localparam logic signed [X3_SUM_W-1:0] ROUND_HALF = X3_SUM_W'(2 ** (ROUND_SHIFT - 1));
-  localparam logic signed [ROUNDED_W-1:0] SAMPLE_MAX = ROUNDED_W'(2 ** (SAMPLE_W - 1) - 1);
-  localparam logic signed [ROUNDED_W-1:0] SAMPLE_MIN = -SAMPLE_MAX - ROUNDED_W'(1);
 
   crb_iq_t                     history_r   [HISTORY];
   logic                        offset      [  LANES];
@@ -29,8 +28,8 @@ module crb_duc_x3
   logic signed [   COEF_W-1:0] coef_r      [  LANES] [X3_PHASE_TAPS];
   logic signed [PRODUCT_W-1:0] product_i_r [  LANES] [X3_PHASE_TAPS];
   logic signed [PRODUCT_W-1:0] product_q_r [  LANES] [X3_PHASE_TAPS];
-  logic signed [ X3_SUM_W-1:0] half_i_r    [  LANES] [            2];
-  logic signed [ X3_SUM_W-1:0] half_q_r    [  LANES] [            2];
+  logic signed [ X3_SUM_W-1:0] half_i_r    [  LANES] [       HALVES];
+  logic signed [ X3_SUM_W-1:0] half_q_r    [  LANES] [       HALVES];
   logic signed [ X3_SUM_W-1:0] total_i_r   [  LANES];
   logic signed [ X3_SUM_W-1:0] total_q_r   [  LANES];
   crb_pair_t                   pair_nxt;
@@ -39,21 +38,10 @@ module crb_duc_x3
   crb_event_t                  sat_r;
 
   // the rounding constant is already in the last adder level
-  function automatic crb_real_t x3_saturate(logic signed [X3_SUM_W-1:0] rounded, output logic sat);
+  function automatic logic signed [SAT_IN_W-1:0] x3_shift(logic signed [X3_SUM_W-1:0] rounded);
     logic signed [ROUNDED_W-1:0] shifted;
-    logic above;
-    logic below;
     shifted = ROUNDED_W'(rounded >>> ROUND_SHIFT);
-    above = shifted > SAMPLE_MAX;
-    below = shifted < SAMPLE_MIN;
-    sat = above || below;
-    if (above) begin
-      return crb_real_t'(SAMPLE_MAX);
-    end
-    if (below) begin
-      return crb_real_t'(SAMPLE_MIN);
-    end
-    return crb_real_t'(shifted);
+    return SAT_IN_W'(shifted);
   endfunction
 
   // history, two samples per slot
@@ -113,7 +101,7 @@ module crb_duc_x3
   // two levels, then the last level with the rounding constant
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < LANES; l++) begin
-      for (int h = 0; h < 2; h++) begin
+      for (int h = 0; h < HALVES; h++) begin
         half_i_r[l][h] <= (X3_SUM_W'(product_i_r[l][h*HALF_TAPS])
                          + X3_SUM_W'(product_i_r[l][h*HALF_TAPS+1]))
                         + (X3_SUM_W'(product_i_r[l][h*HALF_TAPS+2])
@@ -138,8 +126,8 @@ module crb_duc_x3
     for (int l = 0; l < LANES; l++) begin
       logic sat_i;
       logic sat_q;
-      pair_nxt[l].i = x3_saturate(total_i_r[l], sat_i);
-      pair_nxt[l].q = x3_saturate(total_q_r[l], sat_q);
+      pair_nxt[l].i = saturate_sample(x3_shift(total_i_r[l]), sat_i);
+      pair_nxt[l].q = saturate_sample(x3_shift(total_q_r[l]), sat_q);
       sat_nxt[l]    = sat_i || sat_q;
     end
   end
