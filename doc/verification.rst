@@ -2108,7 +2108,7 @@ and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
      - ``tb-test:synth_stop_convert``
      - killed, 31 s
    * - M54
-     - ``crb_dpd_actuator.sv`` line 172
+     - ``crb_dpd_actuator.sv`` line 175
      - false-to-true
      - ``dpd-unit``
      - killed, 3 s
