@@ -2,7 +2,7 @@ BUILD ?= build
 PYTHON ?= python3
 
 # suites whose builds carry coverage; make test gives each its own data folder
-COV_SUITES := oc-unit dpd-unit accum-unit solver-unit cfr-unit tb-test stats-test \
+COV_SUITES := oc-unit dpd-unit band-unit accum-unit solver-unit cfr-unit tb-test stats-test \
   cfr-unit-macros dpd-unit-macros accum-unit-macros solver-unit-macros ram-unit-macros tb-test-macros
 
 # additions to the build lines of those benches
