@@ -1366,6 +1366,138 @@ Not covered
 * The OFDM carriers are made in the testbench. ``gen_ofdm.py`` and
   ``gen_carriers.py`` are not run by the suite.
 
+Concurrent dual-band DPD at the top level
+-----------------------------------------
+
+The dual-band tests run on the dual-band test plan: one 100 MHz 256QAM
+carrier placed at -184.32 MHz (band A) and one at +184.32 MHz (band B) by
+their NCO words. Their carrier data are a periodic stream of two
+OFDM symbols per carrier, 8,768 samples at 18 dB below full scale, written by
+``gen_dualband.py`` into ``dv/tests/cases/dualband_carriers.hex``. The DAC
+output of every chain therefore repeats every 26,304 clocks, and one period
+can be transformed without a window. Every DAC beat is compared with the
+reference model in lockstep, and each test adds checks whose expected values
+it works out without the model.
+
+.. list-table:: Dual-band tests
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Test
+     - Stimulus and checks
+   * - dualband_tables
+     - two-band tables on every chain (a compression of each band on its own
+       magnitude, band A at a gain of 0.5 + 0.1c on chain c, and a cross term on the
+       joint magnitude), swapped into both banks. One period of the actuator
+       input is taken at the DAC with the predistorter bypassed and the same
+       period again through the tables. The power of each band at the DAC
+       must lie within 0.1 dB of a floating-point twin that splits the bands
+       with an ideal filter, with an NMSE against the twin of at most -40 dB
+       per band.
+   * - dualband_sources
+     - every SOURCE and INDEX value on every branch of every chain over twelve
+       swaps, with table words that change with the entry, at drive levels up
+       to +9.5 dB over the test plan, a constant of -32768 in both parts
+       (joint power exactly 2^30) and a carrier pair at -fs/4 and +fs/4 near
+       0.9 of full scale. The joint power must reach 2^30 and pass it on every
+       chain. CRB_CH_DPD_TAP of every branch and CRB_ADAPT_TAP read back every
+       value, refuse SOURCE 3 with ``o_pslverr`` and no change (also in byte
+       lane 1 alone), accept SOURCE 3 outside the written lanes, and drop
+       reserved bits, and CRB_CH_DPD_TAP_ACTIVE shows the fields after each
+       swap.
+   * - dualband_swap_plan
+     - six software swaps between one-band and two-band tables, each with a
+       plan change between a one-band plan (-50.01 and +50.01 MHz) and the
+       dual-band plan armed for the same strobe, and engine-owned single
+       iterations on chain 0 with band sources in CRB_ADAPT_TAP, whose swap
+       is paired with a plan change where its strobe is still ahead.
+       CRB_CH_DPD_TAP_ACTIVE must show the engine's fields after its swap.
+       Each half of every DAC output, outside the guard bands, must keep at
+       least -26 dBFS in every block of 2,048 samples.
+   * - dualband_markers
+     - a constant input and seven swaps to tables on u, u_A, u_B and every
+       index, with the conditioner's integer delay D at 0 to 3: the last old
+       and the first new DAC sample are sample D and D + 1 counted from
+       sample[0] of the beat in clock u + 301, u being the strobe. Downlink
+       edges on the slot grid with ramp codes 0, 2, 5 and 10 under a two-band
+       table: every gated sample from clock u + 299 on follows the gate
+       formula. The expected words come from the split of a constant, whose
+       Hilbert sums are zero.
+   * - dualband_split_response
+     - eleven tone pairs on the bins of a 4,096-point transform from 34.38 to
+       334.26 MHz, one tone in each half, through a table that passes u_B only
+       (even chains) or u_A only (odd chains). The passed tone must stay
+       within 0.5 dB of its input level and the other at least 60 dB under it.
+   * - throughput_dualband
+     - 10^6 clocks on the shipped build with swaps that alternate between
+       one-band and two-band branch sets every few thousand clocks, plans that
+       alternate between the dual-band plan with its carriers moved and a
+       one-band plan, new pulses, CFR on and the downlink toggling: every
+       chain moves exactly one beat of two samples in every clock.
+   * - shipped_dualband_fields
+     - chain 3 of the shipped build with every combination of source and
+       index on a branch of its own, turned over four swaps, and the register
+       fields of branches 3 to 11 in CRB_CH_DPD_TAP of chain 3 and in
+       CRB_ADAPT_TAP.
+
+.. list-table:: Dual-band results, seed 1
+   :header-rows: 1
+   :widths: 26 18 56
+
+   * - Test
+     - Target
+     - Result
+   * - dualband_tables
+     - ``make tb-test``
+     - passed in 46 s; band A 6.2 and 4.6 dB under its input on the two
+       chains, band B within 0.4 dB of its input, DAC and twin equal to
+       0.01 dB, NMSE -72.9 to -80.4 dB
+   * - dualband_sources
+     - ``make tb-test``
+     - passed in 24 s; joint power of 2^30 in about 17,000 samples and above
+       it in about 18,000 per chain, the largest 2.93 x 2^30
+   * - dualband_swap_plan
+     - ``make tb-test``
+     - passed in 63 s; two engine swaps, one in each direction, both with the
+       plan at the same strobe; lowest half power -20.9 dBFS
+   * - dualband_markers
+     - ``make tb-test``
+     - passed in 11 s; 14 swaps and 16 downlink edges at L = 301
+   * - dualband_split_response
+     - ``make tb-test``
+     - passed in 12 s; the other half at most -71.2 dB, passing u_A and
+       passing u_B
+   * - throughput_dualband
+     - ``make tb-throughput``
+     - passed in 154 s; 1,003,084 clocks, 84 swaps in each direction
+   * - shipped_dualband_fields
+     - ``make tb-smoke``
+     - passed in 4 s
+
+These runs used the lines of the three test lists alone, with the runner of
+each target, and not the whole suites. Seed 2 of the five reduced tests also
+passed.
+
+Limits
+~~~~~~
+
+* The twin of dualband_tables splits the bands with an ideal filter, so it
+  holds the splitter's own response to within its ripple and leakage. The
+  response itself is measured on tones only, by dualband_split_response.
+* The joint power of dualband_sources is counted by a splitter model of the
+  test's own on the model's CFR output. The RTL's agreement shows at the DAC
+  only.
+* The engine part of dualband_swap_plan times the plan arm from the model's
+  SWAP_PENDING. An engine swap that takes a marker already past the
+  upconverter changes no plan, and the test gives up after six iterations
+  without a pairing in each direction. The engine's fit uses v and \|v\|, so
+  its two-band tables are not fits of the bands.
+* The half-power floor of dualband_swap_plan detects a band that falls to
+  the splitter's leakage, not smaller level errors. Those show in the
+  lockstep comparison.
+* The markers are checked on a constant input with fractional delay 0.
+* One stimulus seed and one back-off are used.
+
 Formal proofs
 -------------
 
