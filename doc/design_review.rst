@@ -108,3 +108,49 @@ Faults and fixes
      - The conditioner reports whether its gate is fully open, and the adaptation engine rejects a capture during which the gate was not fully open at any time, including the observation delay.
      - ``tb-test:capture_checks`` (a capture during which the gate closes is rejected for the gate)
      - pass
+
+Concurrent dual-band DPD
+------------------------
+
+The plan for concurrent dual-band DPD was reviewed against the requirements in the same way before its design began, and each fault below was fixed in the plan. D2 and D3 concern two-band adaptation, which is not built yet (known issues), so they have no covering test. The outcomes of D1, D4 and D5 are those of the tests named, run on the revision that the verification chapter gives for the dual-band tests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 24 22 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Outcome
+   * - D1
+     - A band mode switched at a plan strobe while the branch routing changed at a LUT swap. A chain on one-band tables under engine ownership that was given a two-band plan sent band B only as the splitter's leakage, because every branch still read one band, and software could not pair a swap with the plan while the engine owned the bank. The reverse change applied one band's tables to the whole composite.
+     - high
+     - No band mode. The splitter always runs, and each branch's signal source and index source are fields of its branch settings, held in the shadow and active sets and changed only with the LUT bank at the swap beat. One-band tables use u and the magnitude of u and give the release 1.0 output.
+     - ``tb-test:dualband_swap_plan`` (software and engine swaps between one-band and two-band tables with a plan change at the same strobe, both halves on air in every block), ``tb-throughput:throughput_dualband``
+     - pass
+   * - D2
+     - Alignment on the total signals fails for bands at ±fs/4. The correlation magnitude is modulated at the band spacing, so the lags either side of the peak say nothing about the fractional delay, and a cubic fractional delay droops 1 to 3 dB at a quarter of the sample rate.
+     - high
+     - A two-band iteration splits the observation, mixes each band to baseband, takes the coarse lag and the parabola on the sum of the per-band correlation magnitudes, applies the fractional delay at baseband and estimates gain and quality per band.
+     - none yet, two-band adaptation is not built
+     - open
+   * - D3
+     - With one band's carriers off, total power and the largest diagonal still pass, damping lifts the idle band's pivots and its block exponents scale noise until its tables saturate, so iterations are rejected under a misleading reason.
+     - medium
+     - Power, alignment quality and the ill-conditioning floors are tested per band, and a two-band iteration with a band under its threshold is rejected as low power.
+     - none yet, two-band adaptation is not built
+     - open
+   * - D4
+     - An antisymmetric filter with every other tap zero has an odd delay (21 samples for 43 taps), so the through path would move ``sym`` and ``dl`` from ``sample[0]`` to ``sample[1]`` and every flip and ramp after it would land one sample off.
+     - low
+     - The splitter delays whole beats (18 clocks), so every marker stays on the sample it came with. The one-lane splitter of the engine pads to an even number of samples too.
+     - ``tb-test:dualband_markers`` (swaps and downlink ramps at the DAC on the marked sample at L = 301), ``band-unit`` (marker and sample delay at one and two lanes)
+     - pass
+   * - D5
+     - Holding only the other band 60 dB down allows about 11 taps, whose transitions of about ±134 MHz cover the adjacent channels that each band's correction must reach.
+     - low
+     - The rule is 60 dB outside guard bands of ±34.32 MHz around 0 and ±fs/2, met with 43 taps.
+     - ``tables-check`` (the generator's response of the rounded coefficients), ``band-unit`` (tone sweep through the RTL), ``model-test`` (floating-point twin), ``tb-test:dualband_split_response`` (tones at the DAC)
+     - pass
