@@ -3,14 +3,14 @@
 Crabapple-DFE is the transmit digital front end of a 4T4R 5G NR TDD radio unit, written in SystemVerilog. Each of its four chains takes up to four 122.88 Msps carriers, upconverts and combines them into one 737.28 Msps composite stream, reduces its crest factor, predistorts it and conditions it for the DAC. One shared adaptation engine captures each chain in turn through the observation receiver and rebuilds that chain's predistortion tables in hardware. The whole block runs on one 368.64 MHz clock and moves exactly two samples per clock per chain.
 
 ```
- carrier ports (4 per chain)                            per chain, x4
- ──────────► crb_duc ──► crb_cfr_stage x3 ──► crb_dpd_actuator ──► crb_out_cond ──► crb_dac_port ──► DAC port
-               │  ▲            │  ▲                │  ▲  ▲              ▲  │
-               │  │ plan       │  │ pulse shadow   │  │  │ LUT writes   │  │ gate open
-               │  │            │  │                │  │  │ and swaps    │ trip
-               ▼  │            ▼  │                ▼  │  │              │  ▼
-            crb_stats (CCDF, peaks, saturations)   crb_protect (power, ratio) ──► bypass, trip
-                                                   │  │
+ carrier ports (4 per chain)                                                per chain, x4
+ ──────────► crb_duc ──► crb_cfr_stage x3 ──► crb_band_split ──► crb_dpd_actuator ──► crb_out_cond ──► crb_dac_port ──► DAC port
+               │  ▲            │  ▲              u, u_A, u_B      │  ▲  ▲              ▲  │
+               │  │ plan       │  │ pulse shadow                  │  │  │ LUT writes   │  │ gate open
+               │  │            │  │                               │  │  │ and swaps    │ trip
+               ▼  │            ▼  │                               ▼  │  │              │  ▼
+            crb_stats (CCDF, peaks, saturations)                  crb_protect (power, ratio) ──► bypass, trip
+                                                                  │  │
  observation port ──► crb_capture ──► crb_align ──► crb_corr_accum ──► crb_solver ──► crb_lut_synth
  o_obs_chain_sel ◄──  crb_adapt_seq (round robin, acceptance, ownership, swap requests)
  APB4 ──► crb_regs (chain blocks, external blocks 0x8000-0xFFFF)   AXI4 ──► crb_axi_mem (LUT, pulse, capture)
@@ -23,11 +23,12 @@ Crabapple-DFE is the transmit digital front end of a 4T4R 5G NR TDD radio unit, 
 - Carrier upconverter: per-carrier gain, 47-tap half-band and x3 polyphase interpolation, 32-bit NCO with a quarter-wave table and first-order correction, combiner. Carrier plans are shadowed, armed by software and applied at a symbol strobe with no output gap. Every saturation point reports events.
 - Crest factor reduction: three peak-cancellation stages with x2 interpolated peak search, a grouping window of 2 to 16 samples, eight pulse generators per stage, 128-tap pulses from shadowed pulse banks, dropped-peak counters and a 16-entry drop log.
 - DPD actuator: twelve LUT branches with memory depth 4 and lag/lead -2 to +2, ping-pong banks swapped at a symbol marker together with their branch delays, an engine write port of one entry of every branch per clock, bypass.
+- Concurrent dual-band predistortion datapath: a band splitter per chain (fixed 43-tap Hilbert filter, the other half at least 60 dB down outside guard bands of ±34.32 MHz around 0 and ±fs/2, u_A + u_B equal to u exactly) feeds the actuator u, u_A and u_B. Each branch takes its signal from u, u_A or u_B and its table index from the magnitude of u, u_A, u_B or the joint magnitude of both bands, set with its delays in the shadow and active branch settings, so a change between one-band and two-band tables is an ordinary LUT swap at a symbol marker. The adaptation engine still fits one-band tables (two-band adaptation is not built yet, see the known issues).
 - Output conditioner: integer and 1/64-sample Farrow delay, gain, IQ-imbalance matrix, DC offset, raised-cosine TDD ramps of 1 to 1024 samples, protection trip, saturation counters.
 - Adaptation engine, indirect learning over up to 24 GMP basis functions: capture of 16,384 samples of the DPD output and the observation with switch-settling holdoff and lead-in, coarse lag by cross-correlation, fine delay, inverse loop gain and quality, correlation accumulation in block floating point on 64 complex MAC lanes, damped Cholesky in a 36-bit floating-point format with an ill-conditioning flag, LUT synthesis held above the fitted peak, round robin over the enabled chains with ten rejection reasons and a programmable lead-in time-out, LUT ownership by handshake, an adaptation reset of its own, and capture-only mode for software.
 - Statistics on one selectable chain and tap (CCDF over sixteen thresholds, power, peak), per-stage peak counts and upconverter saturation counts; per-chain power and power-ratio protection with alarms.
 - Control: APB4 register file with counters, sticky interrupt status, per-chain resets and external register blocks; AXI4 subordinate (INCR, WRAP, FIXED, up to 256 beats) for the LUT, pulse and capture memories, with reads and writes served fairly; C register header `sw/crb_dfe_regs.h`.
-- End-to-end latency from symbol strobe to DAC port: 283 clocks in the shipped build.
+- End-to-end latency from symbol strobe to DAC port: 301 clocks.
 
 ## Documents
 
@@ -67,6 +68,8 @@ Measured on this repository's own testbenches. Each figure names the make target
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | samples per clock per chain over 10^6 clocks, shipped build, engine adapting every chain, plan changes and TDD transitions every few thousand clocks | exactly 2 | exactly 2 on all four chains, 1,000,851 clocks, 4,110,492 DAC beats bit-exact with the model | `make tb-throughput` |
+| samples per clock per chain over 10^6 clocks, shipped build, LUT swaps alternating between one-band and two-band branch settings every few thousand clocks, plan changes and TDD transitions | exactly 2 | exactly 2 on all four chains, 1,003,084 clocks, 84 swaps each way, every DAC beat bit-exact with the model | `make tb-throughput` (throughput_dualband) |
+| band splitter: level of the other half outside guard bands of ±34.32 MHz around 0 and ±fs/2 | at least 60 dB down | 69.24 dB with the rounded coefficients (ripple 0.0056 dB per half); 69.38 dB on RTL tones; 71.2 dB at the DAC on eleven tone pairs | `make tables-check`, `make band-unit`, `make tb-test` (dualband_split_response) |
 | ACLR of the PA model output after five adaptation iterations, two-carrier 100+100 MHz 256QAM, PA at about 33 dBc uncorrected | at least 48 dBc | 58.1 / 58.8 / 60.2 / 59.1 dBc on chains 0 to 3 | `make adapt-target` |
 | the same on the carrier data of a second seed | at least 48 dBc | 59.6 / 59.4 / 56.8 / 57.6 dBc | `make adapt-target-seed2` |
 | the same through a second PA model (Wiener-Hammerstein, stronger memory), 33.0 dBc uncorrected | at least 48 dBc | 53.4 / 54.5 / 54.3 / 54.5 dBc | `make adapt-target-wiener` |
