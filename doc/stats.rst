@@ -54,7 +54,8 @@ Ports
    * - ``i_dpd_in[c]``
      - in
      - ``crb_stream_t``
-     - output of the last CFR stage of chain ``c`` (CFR output)
+     - actuator input of chain ``c`` (CFR output), the output of the last
+       CFR stage delayed by the band splitter's 18 clocks
    * - ``i_dpd_out[c]``
      - in
      - ``crb_stream_t``
