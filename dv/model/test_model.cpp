@@ -1596,6 +1596,17 @@ void test_tap_registers() {
     return out.apb.slverr;
   };
 
+  // field positions of the model against the register header
+  const bool header = TAP_MEM_SHIFT == CRB_DPD_TAP_MEM_SHIFT && TAP_LAG_SHIFT == CRB_DPD_TAP_LAG_SHIFT &&
+                      TAP_SOURCE_SHIFT == CRB_DPD_TAP_SOURCE_SHIFT && TAP_INDEX_SHIFT == CRB_DPD_TAP_INDEX_SHIFT &&
+                      TAP_WRITE_MASK == (CRB_DPD_TAP_MEM_MASK << CRB_DPD_TAP_MEM_SHIFT |
+                                         CRB_DPD_TAP_LAG_MASK << CRB_DPD_TAP_LAG_SHIFT |
+                                         CRB_DPD_TAP_SOURCE_MASK << CRB_DPD_TAP_SOURCE_SHIFT |
+                                         CRB_DPD_TAP_INDEX_MASK << CRB_DPD_TAP_INDEX_SHIFT) &&
+                      CRB_DPD_SOURCE_A == 1u && CRB_DPD_SOURCE_B == 2u && CRB_DPD_INDEX_JOINT == 3u;
+  check(header, "registers: branch fields of the model at the bits of sw/crb_dfe_regs.h",
+        format("write mask %04x", TAP_WRITE_MASK));
+
   const uint16_t chain = uint16_t(CRB_CHAIN_BASE(0));
   const uint16_t branch_tap = uint16_t(chain + CRB_CH_DPD_TAP(1));
   const uint16_t active_tap = uint16_t(chain + CRB_CH_DPD_TAP_ACTIVE(1));

@@ -108,7 +108,7 @@ Every unit of a chain has its model in the tree, so no stand-in is built. A unit
 | band twin, band tones | the fixed splitter within 0.5 LSB of its twin on random data and on tones at ±60, ±184.32 and ±300 MHz, the wanted half within a bound from the response and the input rounding of the tone, and the other half within the same bound of zero |
 | actuator default | branches at u and \|u\| give the same output bits with the bands as without |
 | actuator sources | twelve branches with every pair of source and index, before and after a swap that changes all four fields, within 0.5 LSB of the twin from the swap beat on, and `tap_active` after the swap |
-| tap registers | SOURCE and INDEX of CRB_CH_DPD_TAP and CRB_ADAPT_TAP written and read, SOURCE 3 and LAG 3 refused, and the fields in CRB_CH_DPD_TAP_ACTIVE after a software swap |
+| tap registers | the field positions against `sw/crb_dfe_regs.h`, SOURCE and INDEX of CRB_CH_DPD_TAP and CRB_ADAPT_TAP written and read, SOURCE 3 and LAG 3 refused, and the fields in CRB_CH_DPD_TAP_ACTIVE after a software swap |
 | chain latency | strobe to DAC port of 301 clocks with three CFR stages and 149 with one, and `dpd_in` equal to the last CFR stage output 18 clocks earlier |
 
 ## Upconverter plan rules
