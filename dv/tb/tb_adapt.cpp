@@ -1246,7 +1246,7 @@ TestRegistrar adapt_target("adapt_target", 6000000, [](Env &env) {
   env.monitors.push_back([&] {
     for (int c = 0; c < CHAINS; c++) {
       if (recording[c] < 0) continue;
-      const crb::Beat &u = env.model().chain(c).ports().cfr_out[STAGES - 1];
+      const crb::Beat &u = env.model().chain(c).ports().dpd_in;
       for (int lane = 0; lane < 2; lane++) {
         const crb::Complex x = env.obs.pa_in(c, lane), y = env.obs.pa_out(c, lane);
         const float values[6] = {float(u.sample[lane].i / 32768.0), float(u.sample[lane].q / 32768.0),

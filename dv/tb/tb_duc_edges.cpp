@@ -136,9 +136,10 @@ TestRegistrar duc_nco_edges("duc_nco_edges", 400000, [](Env &env) {
       phases.push_back((q << 30) + offset);
 
   int checked = 0;
+  // the 18 clocks of the band splitter come on top of the settling time
   auto settle = [&] {
     for (int c = 0; c < CHAINS; c++) wait_plan_idle(env, c, 2000);
-    env.run(150);
+    env.run(150 + 18);
   };
   for (size_t first = 0; first < phases.size(); first += size_t(CHAINS)) {
     for (int c = 0; c < CHAINS; c++) {

@@ -122,7 +122,7 @@ std::string describe(const Results &r) {
 const crb::Beat &tap_beat(Env &env, int c, int tap) {
   const crb::ChainPorts &ports = env.model().chain(c).ports();
   if (tap == sr::TAP_CFR_IN) return ports.duc_out;
-  if (tap == sr::TAP_CFR_OUT) return ports.cfr_out[STAGES - 1];
+  if (tap == sr::TAP_CFR_OUT) return ports.dpd_in;
   return ports.dpd_out;
 }
 

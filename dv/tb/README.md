@@ -72,7 +72,7 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | strobe_first_clock | a strobe in the first clock after a full reset starts the schedule (STARTED before the next strobe, a strobe 301 clocks later off the grid); the release of a chain reset from 6 clocks before to 6 clocks after the slot clock of a strobe that finds the plan armed, taken at that strobe exactly for the earlier releases and for the release in the slot clock itself, with one underflow exactly when the release falls in a slot clock; carrier `tvalid` held high through every chain reset with `tready` low |
 | fifo_limits | `tvalid` low for 23, 24, 25, 27 and 28 clocks right after the beat that fills the FIFO of each carrier: 0, 0, 1, 1 and 2 underflows read from CRB_CH_CNT_UNDERFLOW, with the UNDERFLOW flag set exactly when one is counted |
 | tdd_strobe_edges | `i_tdd_dl_en` rising and falling from 3 clocks before to 3 clocks after a strobe, the `dl` of every `sym` pair equal to the input of its strobe clock; `i_tdd_dl_en` low from one strobe to the next, with every DAC beat of that symbol after the one-sample ramp zero and a plan taken at its strobe |
-| dl_edge_latency | One constant carrier per chain, with the CFR stages and the predistorter bypassed, while `i_tdd_dl_en` falls and rises on the slot grid for every ramp code 0 to 10. The DAC beat in clock u + L of an edge in clock u is the first one that the gate changes, with L = 24 + 76 x NUM_STAGES + 18 + 12 + 1 from the latency table of the interface chapter. Every beat from u + L - 2 to the end of the ramp equals the constant scaled by the raised-cosine gain that the test works out from the formula of the conditioner chapter. It runs on both builds, because the interface chapter gives L for the shipped build |
+| dl_edge_latency | One constant carrier per chain, with the CFR stages and the predistorter bypassed, while `i_tdd_dl_en` falls and rises on the slot grid for every ramp code 0 to 10. The DAC beat in clock u + L of an edge in clock u is the first one that the gate changes, with L = 24 + 76 x NUM_STAGES + 18 + 18 + 12 + 1 from the latency table of the interface chapter. Every beat from u + L - 2 to the end of the ramp equals the constant scaled by the raised-cosine gain that the test works out from the formula of the conditioner chapter. It runs on both builds, because the interface chapter gives L for the shipped build |
 | lut_read_at_swap | Four 256-beat reads of a LUT shadow bank, each started so that its beats reach the predistorter in every clock around a software swap. The beat that arrives in the clock before `o_swap_done` and every later one return the table of the bank that was active, and the earlier ones the table that the swap brings in, as the memory bus section of the DPD actuator chapter gives |
 | prot_identity_windows | Two beating tones per chain through a predistorter with unity on branch 0, zero on the other branches and zero branch delays, so that its output is its input two samples later. OUT_POWER and IN_POWER of 24 windows of 256 samples per chain, both read within one decided window, must be equal, which holds only when the input power is delayed by the 19 clocks of the Windows section of the statistics chapter. With DPD_BYPASS set the output leads by one clock and the two means must differ in at least one window |
 | dac_backpressure | DAC `tready` low in single clocks and in stretches; the drop counter equals two samples per low clock |
