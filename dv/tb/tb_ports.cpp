@@ -877,7 +877,6 @@ TestRegistrar apb_corners("apb_corners", 600000, [](Env &env) {
       {chain_reg(0, CRB_CH_IRQ_ENABLE), 0xff0u | ((1u << CARRIERS) - 1u)},
       {chain_reg(0, CRB_CH_CAR_CTRL(0)), 0xffff0001u},
       {chain_reg(0, CRB_CH_CFR_THRESH(0)), 0xffffu},
-      {chain_reg(0, CRB_CH_DPD_TAP(0)), 0x73u},
       {chain_reg(0, CRB_CH_OC_DELAY), 0x3f1fu},
       {chain_reg(0, CRB_CH_OC_GAIN), 0xffffu},
       {CRB_CTRL, (1u << CHAINS) - 1u}};
@@ -886,6 +885,17 @@ TestRegistrar apb_corners("apb_corners", 600000, [](Env &env) {
     const uint32_t seen = env.apb_read(reg.first);
     env.check(seen == reg.second, format("%04x reads %08x after a write of ones, expected %08x", reg.first, seen, reg.second));
   }
+  // all ones sets SOURCE to 3, which is refused, so the branch word is written with SOURCE 1
+  const uint16_t tap = chain_reg(0, CRB_CH_DPD_TAP(0));
+  const uint32_t tap_before = env.apb_read(tap);
+  env.check(env.apb_write(tap, 0xffffffffu), format("write of ones to %04x accepted with SOURCE 3", tap));
+  env.check(env.apb_read(tap) == tap_before, format("%04x changed by a refused write of ones", tap));
+  const uint32_t source_a = (0xffffffffu & ~(CRB_DPD_TAP_SOURCE_MASK << CRB_DPD_TAP_SOURCE_SHIFT)) |
+                            CRB_DPD_SOURCE_A << CRB_DPD_TAP_SOURCE_SHIFT;
+  env.check(!env.apb_write(tap, source_a), format("write of %08x to %04x refused", source_a, tap));
+  const uint32_t tap_seen = env.apb_read(tap);
+  env.check(tap_seen == 0x3173u, format("%04x reads %08x after a write of %08x, expected 00003173", tap, tap_seen, source_a));
+
   env.apb_write_ok(CRB_IRQ_ENABLE, 0xffffffffu);
   const uint32_t enables = env.apb_read(CRB_IRQ_ENABLE);
   const uint32_t never = 0xffc00000u | 0x000c0000u | 0x0000fe00u | (0xffu & ~((1u << CHAINS) - 1u));
