@@ -632,7 +632,9 @@ std::vector<ChainField> chain_rw_registers() {
   }
   for (int b = 0; b < BRANCHES; b++)
     list.push_back({CRB_CH_DPD_TAP(b), CRB_DPD_TAP_MEM_MASK << CRB_DPD_TAP_MEM_SHIFT |
-                                           CRB_DPD_TAP_LAG_MASK << CRB_DPD_TAP_LAG_SHIFT});
+                                           CRB_DPD_TAP_LAG_MASK << CRB_DPD_TAP_LAG_SHIFT |
+                                           CRB_DPD_TAP_SOURCE_MASK << CRB_DPD_TAP_SOURCE_SHIFT |
+                                           CRB_DPD_TAP_INDEX_MASK << CRB_DPD_TAP_INDEX_SHIFT});
   list.push_back({CRB_CH_OC_DELAY, CRB_OC_DELAY_INT_MASK << CRB_OC_DELAY_INT_SHIFT |
                                        CRB_OC_DELAY_FRAC_MASK << CRB_OC_DELAY_FRAC_SHIFT});
   list.push_back({CRB_CH_OC_GAIN, CRB_OC_COEF_MASK});
@@ -650,9 +652,12 @@ uint32_t legal_value(Env &env, uint32_t offset) {
     if (offset == CRB_CH_CFR_CTRL(s))
       value = (value & ~CRB_CFR_CTRL_WINDOW_MASK) | uint32_t(env.rng().range(CRB_CFR_WINDOW_MIN, CRB_CFR_WINDOW_MAX));
   for (int b = 0; b < BRANCHES; b++)
-    if (offset == CRB_CH_DPD_TAP(b))
+    if (offset == CRB_CH_DPD_TAP(b)) {
       value = (value & ~(CRB_DPD_TAP_LAG_MASK << CRB_DPD_TAP_LAG_SHIFT)) |
               (uint32_t(env.rng().range(-2, 2)) & CRB_DPD_TAP_LAG_MASK) << CRB_DPD_TAP_LAG_SHIFT;
+      value = (value & ~(CRB_DPD_TAP_SOURCE_MASK << CRB_DPD_TAP_SOURCE_SHIFT)) |
+              uint32_t(env.rng().range(0, 2)) << CRB_DPD_TAP_SOURCE_SHIFT;
+    }
   if (offset == CRB_CH_OC_RAMP)
     value = (value & ~CRB_OC_RAMP_LOG2_MASK) | uint32_t(env.rng().range(0, CRB_OC_RAMP_LOG2_MAX));
   return value;
