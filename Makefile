@@ -63,15 +63,23 @@ include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 include dv/gls/gls.mk
 
-# every suite writes one "N passed, N failed" line into its results file; suites that share a build
-# run one after the other in a group, and at most $(JOBS) groups run at a time, the longest first, so
-# that no run is starved into its wall-clock limit on a small machine
+# every suite writes one "N passed, N failed" line into its results file; the suites of a group run
+# one after the other, and at most $(JOBS) groups run at a time, so that no run is starved into its
+# wall-clock limit on a small machine
 TEST_GROUPS := adapt-target adapt-target-seed2 adapt-target-wiener tb-throughput tb-smoke,stats-smoke \
-  tb-test,stats-test,duc-spectrum tb-test-macros cfr-unit,cfr-target,cfr-bound accum-unit,solver-unit \
+  tb-test stats-test,duc-spectrum tb-test-macros cfr-unit,cfr-target,cfr-bound accum-unit,solver-unit \
   accum-unit-macros,cfr-unit-macros,dpd-unit-macros,solver-unit-macros,ram-unit-macros \
   duc-tables-check,tables-check,model-test,dpd-unit,oc-unit
 comma := ,
 TEST_SUITES := $(subst $(comma), ,$(TEST_GROUPS))
+
+# start order, longest first by the group times of a make test run (the .time files of each suite); a
+# group not named here starts first, as if it were the longest
+TEST_ORDER := tb-test accum-unit-macros,cfr-unit-macros,dpd-unit-macros,solver-unit-macros,ram-unit-macros \
+  duc-tables-check,tables-check,model-test,dpd-unit,oc-unit accum-unit,solver-unit tb-smoke,stats-smoke \
+  stats-test,duc-spectrum adapt-target-wiener cfr-unit,cfr-target,cfr-bound adapt-target adapt-target-seed2 \
+  tb-throughput tb-test-macros
+TEST_START := $(filter-out $(TEST_ORDER),$(TEST_GROUPS)) $(filter $(TEST_GROUPS),$(TEST_ORDER))
 
 # the suites that coverage reads get their own data folder
 test-group-%:
@@ -91,7 +99,7 @@ test:
 	mkdir -p $(RESULTS)
 	$(MAKE) --no-print-directory -j$(JOBS) tb-build-reduced tb-build-shipped tb-build-macros > $(RESULTS)/tb-build.log 2>&1 \
 	  || { tail -40 $(RESULTS)/tb-build.log; echo "tb-build: exit status 1" >> $(RESULTS)/tb-build.log; }
-	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-group-,$(TEST_GROUPS))
+	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-group-,$(TEST_START))
 	status=0; \
 	for suite in $(TEST_SUITES); do \
 	  echo "==== $$suite"; cat $(RESULTS)/$$suite.log; \

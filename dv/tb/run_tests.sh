@@ -36,7 +36,20 @@ if [ -z "$tests" ]; then
   exit 1
 fi
 
-echo "$tests" |
+# longest first by the recorded times of this list, so that no long test starts last; a test without a
+# time starts first. A mutant run (FAIL_FAST) keeps the list order, because the short tests at its head
+# find most faults and no test starts after the first failure.
+order=$tests
+times=${TEST_TIMES:-$here/test_times.txt}
+if [ -z "${FAIL_FAST:-}" ] && [ -f "$times" ]; then
+  table=$(basename "$list" .txt)
+  order=$(awk -v table="${table#tests_}" '
+    NR == FNR { if ($1 == table) seconds[$2 " " $3] = $4; next }
+    { key = $1 " " $2; printf "%s\t%d\t%s\n", (key in seconds) ? seconds[key] : 1e9, FNR, $0 }' \
+    "$times" - <<< "$tests" | sort -t $'\t' -k1,1gr -k2,2n | cut -f3-)
+fi
+
+echo "$order" |
   xargs -P "$jobs" -L 1 bash -c 'run_one "$0" "$1" "$2" "$3" "${4:-}"' "$binary" "$logs"
 
 passed=0

@@ -211,6 +211,13 @@ Some tests of the reduced list pick their chain, carrier or branch from the buil
 
 A single test runs as `Vtb +test=NAME +seed=N` and prints one line starting with `RESULT`; `+verbose` also lists every APB and AXI transfer. The runner dv/tb/run_tests.sh counts a test without a RESULT line or past its wall-clock limit as failed, reports tests listed as `test|tb:NAME|reason` in dv/tests/known_issues.txt without failing, and ends with `N passed, N failed`.
 
+The runner starts the tests of a list longest first, by the wall-clock seconds recorded for each name and seed in dv/tb/test_times.txt, so that a long test never starts last and runs alone while the other jobs are idle. A test that the table lacks is started first. The report keeps the order of the list. Mutant runs (`FAIL_FAST` set) keep the list order, because the short tests at its head find most faults and no test starts after a failure. The table is written from the logs of a `make test` run:
+
+```
+dv/tb/record_times.sh build/tb
+```
+
+
 ## Limits
 
 * The reference model's memories start at zero and the RTL's at random, so every test writes each shadow word it reads and both banks before a table or pulse is used.
