@@ -17,7 +17,6 @@ constexpr uint64_t SYMBOL_CLOCKS = 1200;
 unsigned long long ull(uint64_t value) { return (unsigned long long)value; }
 
 uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
-uint16_t adapt_reg(uint32_t offset) { return uint16_t(CRB_EXT_ADAPT_BASE + offset); }
 uint32_t lut_addr(int c, int b, int entry) { return CRB_MEM_LUT_BRANCH(c, b) + 4u * uint32_t(entry); }
 uint32_t pulse_addr(int c, int s, int tap) { return CRB_MEM_PULSE_STAGE(c, s) + 4u * uint32_t(tap); }
 
@@ -275,10 +274,10 @@ void lead_in_timeouts(Env &env, uint32_t mode, uint32_t holdoff, uint32_t timeou
   env.timing.dl_period = uint64_t(1) << 40;
   env.timing.dl_high = 0;
   env.run(3 * SYMBOL_CLOCKS);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_CTRL), mode);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_HOLDOFF), holdoff);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_LEAD_IN), 4);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_LEAD_IN_TIMEOUT), timeout);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_CTRL), mode);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_HOLDOFF), holdoff);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_LEAD_IN), 4);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_LEAD_IN_TIMEOUT), timeout);
 }
 
 uint64_t end_after(Trace &trace, uint64_t from, uint64_t timeout) {
@@ -325,10 +324,10 @@ void adapt_traffic(Env &env) {
         3 * SYMBOL_CLOCKS, "the identity swaps");
   }
   for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_HOLDOFF), 300);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_LEAD_IN), 64);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_PEAK_MIN), 0x1000);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_SAT_LIMIT), CRB_ADAPT_SAT_LIMIT_MASK);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_HOLDOFF), 300);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_LEAD_IN), 64);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_PEAK_MIN), 0x1000);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_SAT_LIMIT), CRB_ADAPT_SAT_LIMIT_MASK);
 }
 
 struct Setting {
@@ -347,13 +346,13 @@ void settings_at_unit_start(Env &env, crb::SeqState step, const std::vector<Sett
   const uint32_t start_word = CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT;
   std::vector<uint32_t> reset_values;
   for (const Setting &setting : settings) reset_values.push_back(env.apb_read(setting.addr));
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_SINGLE);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_ENABLE), CRB_ADAPT_ENABLE_CHAIN(c));
+  env.apb_write_ok(engine_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_SINGLE);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_ENABLE), CRB_ADAPT_ENABLE_CHAIN(c));
   env.run(10);
 
   auto iteration = [&](const Setting *setting, int offset, uint64_t latency) {
     const uint64_t before = env.model().engine().iterations_ended();
-    auto go = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused");
     if (setting) {
@@ -409,8 +408,8 @@ uint32_t result_word(int c, int reason) {
 std::function<bool(bool)> solver_flag(Env &env, uint32_t flag, const char *name) {
   const int c = CHAINS - 1;
   return [&env, c, flag, name](bool reached) {
-    const uint32_t ill = env.apb_read(adapt_reg(CRB_ADAPT_LAST_ILL));
-    const uint32_t result = env.apb_read(adapt_reg(CRB_ADAPT_LAST_RESULT));
+    const uint32_t ill = env.apb_read(engine_reg(CRB_ADAPT_LAST_ILL));
+    const uint32_t result = env.apb_read(engine_reg(CRB_ADAPT_LAST_RESULT));
     const uint32_t expected = reached ? result_word(c, CRB_ADAPT_REASON_ILL) : uint32_t(c) | CRB_ADAPT_RESULT_SWAPPED;
     env.check(result == expected,
               format("%s: LAST_ILL %x, LAST_RESULT %08x, expected %08x", name, ill, result, expected));
@@ -906,7 +905,7 @@ TestRegistrar lut_own_edge("lut_own_edge", 100000, [](Env &env) {
   start(env, 0x3000, 0.5);
   Trace trace(env);
   const int c = 0, words = 64, lead = 20;
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_SINGLE);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_SINGLE);
   std::vector<uint32_t> stored = random_words(env, words);
   auto w = env.axi_write(lut_addr(c, 0, 0), stored);
   env.check(w->bresp == crb::AXI_OKAY, "LUT write refused");
@@ -920,7 +919,7 @@ TestRegistrar lut_own_edge("lut_own_edge", 100000, [](Env &env) {
     env.wait_until([&] { return read->ar_clock != 0; }, 100, "the read address handshake");
     const uint64_t first = read->ar_clock + 2;
     const uint64_t apply = first + lead;
-    auto op = place(env, apply, true, adapt_reg(CRB_ADAPT_ENABLE), enable ? CRB_ADAPT_ENABLE_CHAIN(c) : 0u);
+    auto op = place(env, apply, true, engine_reg(CRB_ADAPT_ENABLE), enable ? CRB_ADAPT_ENABLE_CHAIN(c) : 0u);
     finish_placed(env, op, apply);
     env.axi_wait(read);
     env.check(!op->slverr, "ENABLE write refused");
@@ -948,7 +947,7 @@ TestRegistrar lut_own_edge("lut_own_edge", 100000, [](Env &env) {
   const uint64_t first_w =
       trace.wait_for("the first W beat", from, 100, [](const ClockRecord &r) { return r.w_handshake; });
   const uint64_t apply = first_w + 1 + lead;
-  auto op = place(env, apply, true, adapt_reg(CRB_ADAPT_ENABLE), CRB_ADAPT_ENABLE_CHAIN(c));
+  auto op = place(env, apply, true, engine_reg(CRB_ADAPT_ENABLE), CRB_ADAPT_ENABLE_CHAIN(c));
   finish_placed(env, op, apply);
   env.axi_wait(write);
   std::vector<uint64_t> arrival;
@@ -965,7 +964,7 @@ TestRegistrar lut_own_edge("lut_own_edge", 100000, [](Env &env) {
             format("%d of %d beats reached the bank before the take-over", written, words));
   env.check(write->bresp == crb::AXI_SLVERR, format("write burst across the take-over answered %d", write->bresp));
 
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_ENABLE), 0);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_ENABLE), 0);
   env.run(4);
   auto back = env.axi_read(lut_addr(c, 0, 0), words);
   for (int k = 0; k < words; k++)
@@ -980,8 +979,8 @@ TestRegistrar start_state_edge("start_state_edge", 100000, [](Env &env) {
   Trace trace(env);
   const int c = 0;
   const uint32_t start_word = CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT;
-  const uint16_t rejects = adapt_reg(CRB_ADAPT_CNT_REJECT(c, 0));
-  auto first = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+  const uint16_t rejects = engine_reg(CRB_ADAPT_CNT_REJECT(c, 0));
+  auto first = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
   env.wait_until([&] { return first->done; }, 100, "the first START");
   env.check(!first->slverr, "START refused in IDLE");
   const uint64_t latency = end_after(trace, first->apply_clock, 2000) - first->apply_clock;
@@ -992,11 +991,11 @@ TestRegistrar start_state_edge("start_state_edge", 100000, [](Env &env) {
     wait_engine_idle(env);
     env.run(10);
     const uint32_t count = env.apb_read(rejects);
-    auto go = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused in IDLE");
     const uint64_t end = go->apply_clock + latency;
-    auto op = place(env, end + uint64_t(offset), true, adapt_reg(CRB_ADAPT_START), start_word);
+    auto op = place(env, end + uint64_t(offset), true, engine_reg(CRB_ADAPT_START), start_word);
     finish_placed(env, op, end + uint64_t(offset));
     env.run(2);
 
@@ -1018,8 +1017,8 @@ TestRegistrar start_state_edge("start_state_edge", 100000, [](Env &env) {
 TestRegistrar obs_select_handover("obs_select_handover", 50000, [](Env &env) {
   start(env, 0x3000, 0.5);
   Trace trace(env);
-  const uint16_t enable = adapt_reg(CRB_ADAPT_ENABLE);
-  const uint16_t ctrl = adapt_reg(CRB_ADAPT_CTRL);
+  const uint16_t enable = engine_reg(CRB_ADAPT_ENABLE);
+  const uint16_t ctrl = engine_reg(CRB_ADAPT_CTRL);
   const int other = CHAINS - 1;
   env.apb_write_ok(ctrl, CRB_ADAPT_MODE_SINGLE);
   env.apb_write_ok(CRB_OBS_CTRL, uint32_t(other));
@@ -1067,12 +1066,12 @@ TestRegistrar engine_end_races("engine_end_races", 100000, [](Env &env) {
   Trace trace(env);
   const int c = 0;
   const uint32_t start_word = CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT;
-  const uint16_t counter = adapt_reg(CRB_ADAPT_CNT_REJECT(c, 0));
-  const uint16_t flags = adapt_reg(CRB_ADAPT_IRQ_STATUS);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_IRQ_ENABLE), CRB_ADAPT_IRQ_REJECT);
+  const uint16_t counter = engine_reg(CRB_ADAPT_CNT_REJECT(c, 0));
+  const uint16_t flags = engine_reg(CRB_ADAPT_IRQ_STATUS);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_IRQ_ENABLE), CRB_ADAPT_IRQ_REJECT);
   env.apb_write_ok(CRB_IRQ_ENABLE, CRB_IRQ_BLOCK(0));
 
-  auto first = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+  auto first = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
   env.wait_until([&] { return first->done; }, 100, "the first START");
   const uint64_t latency = end_after(trace, first->apply_clock, 2000) - first->apply_clock;
   wait_engine_idle(env);
@@ -1083,7 +1082,7 @@ TestRegistrar engine_end_races("engine_end_races", 100000, [](Env &env) {
       env.apb_write_ok(counter, 0);
       env.apb_write_ok(counter, 0);
       if (kind == 2) {
-        auto go = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+        auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
         env.wait_until([&] { return go->done; }, 100, "START");
         end_after(trace, go->apply_clock, 2000);
         wait_engine_idle(env);
@@ -1091,7 +1090,7 @@ TestRegistrar engine_end_races("engine_end_races", 100000, [](Env &env) {
       env.apb_write_ok(flags, CRB_ADAPT_IRQ_REJECT);
       const uint32_t before = env.apb_read(counter);
 
-      auto go = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+      auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
       env.wait_until([&] { return go->done; }, 100, "START");
       env.check(!go->slverr, "START refused in IDLE");
       const uint64_t end = go->apply_clock + latency;
@@ -1125,11 +1124,11 @@ TestRegistrar setting_selection_edge("setting_selection_edge", 100000, [](Env &e
   const uint32_t holdoff = 16, timeout = 40;
   lead_in_timeouts(env, CRB_ADAPT_MODE_CONTINUOUS, holdoff, timeout);
   Trace trace(env);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_ENABLE), CRB_ADAPT_ENABLE_CHAIN(0));
+  env.apb_write_ok(engine_reg(CRB_ADAPT_ENABLE), CRB_ADAPT_ENABLE_CHAIN(0));
 
   for (int setting = 0; setting < 2; setting++) {
     for (int offset = -1; offset <= 0; offset++) {
-      const uint16_t addr = adapt_reg(setting ? CRB_ADAPT_HOLDOFF : CRB_ADAPT_LEAD_IN_TIMEOUT);
+      const uint16_t addr = engine_reg(setting ? CRB_ADAPT_HOLDOFF : CRB_ADAPT_LEAD_IN_TIMEOUT);
       const uint32_t old_value = setting ? holdoff : timeout;
       const uint32_t new_value = old_value + 30;
       const uint64_t end = end_after(trace, env.cycle(), 2000);
@@ -1160,7 +1159,7 @@ TestRegistrar setting_selection_edge("setting_selection_edge", 100000, [](Env &e
       end_after(trace, env.cycle(), 2000);
     }
   }
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_ENABLE), 0);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_ENABLE), 0);
 });
 
 namespace {
@@ -1181,11 +1180,11 @@ void swap_done_races(Env &env, const std::vector<SwapRace> &cases) {
   adapt_traffic(env);
   Trace trace(env);
   const int c = CHAINS - 1;
-  const uint16_t enable = adapt_reg(CRB_ADAPT_ENABLE);
-  const uint16_t ctrl = adapt_reg(CRB_ADAPT_CTRL);
-  const uint16_t done_counter = adapt_reg(CRB_ADAPT_CNT_DONE(c));
-  const uint16_t result = adapt_reg(CRB_ADAPT_LAST_RESULT);
-  const uint16_t irq = adapt_reg(CRB_ADAPT_IRQ_STATUS);
+  const uint16_t enable = engine_reg(CRB_ADAPT_ENABLE);
+  const uint16_t ctrl = engine_reg(CRB_ADAPT_CTRL);
+  const uint16_t done_counter = engine_reg(CRB_ADAPT_CNT_DONE(c));
+  const uint16_t result = engine_reg(CRB_ADAPT_LAST_RESULT);
+  const uint16_t irq = engine_reg(CRB_ADAPT_IRQ_STATUS);
   const uint32_t start_word = CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT;
   env.apb_write_ok(ctrl, CRB_ADAPT_MODE_SINGLE);
   env.apb_write_ok(enable, CRB_ADAPT_ENABLE_CHAIN(c));
@@ -1194,7 +1193,7 @@ void swap_done_races(Env &env, const std::vector<SwapRace> &cases) {
   // START apply clocks keep the strobe phase of the calibration, so the swap marker keeps its clock
   const uint64_t base = env.cycle() - env.since_reset() + env.timing.first;
   auto phase = [&](uint64_t clock) { return (clock - base) % SYMBOL_CLOCKS; };
-  auto calibration = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+  auto calibration = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
   env.wait_until([&] { return calibration->done; }, 100, "the calibration START");
   const uint64_t go0 = calibration->apply_clock;
   const uint64_t ts0 =
@@ -1215,7 +1214,7 @@ void swap_done_races(Env &env, const std::vector<SwapRace> &cases) {
 
     uint64_t go = env.cycle() + 20;
     go += (phase(go0) + SYMBOL_CLOCKS - phase(go)) % SYMBOL_CLOCKS;
-    auto start_op = place(env, go, true, adapt_reg(CRB_ADAPT_START), start_word);
+    auto start_op = place(env, go, true, engine_reg(CRB_ADAPT_START), start_word);
     finish_placed(env, start_op, go);
     env.check(!start_op->slverr, format("%s: START refused", k.name));
     const uint64_t ts = go + latency;
@@ -1324,9 +1323,9 @@ TestRegistrar basis_capture_edge("basis_capture_edge", 800000, [](Env &env) {
   const int c = CHAINS - 1;
   const uint32_t holdoff = 20;
   const uint32_t start_word = CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT;
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_HOLDOFF), holdoff);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_SINGLE | CRB_ADAPT_CTRL_CHECK_OFF);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_ENABLE), CRB_ADAPT_ENABLE_CHAIN(c));
+  env.apb_write_ok(engine_reg(CRB_ADAPT_HOLDOFF), holdoff);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_SINGLE | CRB_ADAPT_CTRL_CHECK_OFF);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_ENABLE), CRB_ADAPT_ENABLE_CHAIN(c));
   env.run(10);
 
   auto coefficient = [&](int j) {
@@ -1352,7 +1351,7 @@ TestRegistrar basis_capture_edge("basis_capture_edge", 800000, [](Env &env) {
     const Step &step = steps[n];
     if (n == 3) tap2_before = tap_active(2);
     const uint64_t before = env.model().engine().iterations_ended();
-    auto go = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused");
     const uint64_t t2 = go->apply_clock + 3 + holdoff;
@@ -1364,7 +1363,7 @@ TestRegistrar basis_capture_edge("basis_capture_edge", 800000, [](Env &env) {
     env.run(4);
     env.check(trace.engine(t2) == crb::SeqState::LEAD_IN && trace.engine(t2 + 1) == crb::SeqState::CAPTURE,
               format("step %d: t2 is not the last LEAD_IN clock", n));
-    const uint32_t result = env.apb_read(adapt_reg(CRB_ADAPT_LAST_RESULT));
+    const uint32_t result = env.apb_read(engine_reg(CRB_ADAPT_LAST_RESULT));
     env.check(result == (uint32_t(c) | CRB_ADAPT_RESULT_SWAPPED), format("step %d: LAST_RESULT %08x", n, result));
 
     if (n == 0) env.check(coefficient(8), "BASIS(8) written in t2 - 1 got no coefficient in its iteration");
@@ -1388,16 +1387,16 @@ TestRegistrar check_threshold_edge("check_threshold_edge", 400000, [](Env &env) 
   Trace trace(env);
   const int c = CHAINS - 1;
   const uint32_t start_word = CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT;
-  const uint16_t threshold = adapt_reg(CRB_ADAPT_TX_POWER_MIN);
-  const uint16_t low_power = adapt_reg(CRB_ADAPT_CNT_REJECT(c, 4));
-  const uint16_t enable = adapt_reg(CRB_ADAPT_ENABLE);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_SINGLE);
+  const uint16_t threshold = engine_reg(CRB_ADAPT_TX_POWER_MIN);
+  const uint16_t low_power = engine_reg(CRB_ADAPT_CNT_REJECT(c, 4));
+  const uint16_t enable = engine_reg(CRB_ADAPT_ENABLE);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_SINGLE);
   env.apb_write_ok(enable, CRB_ADAPT_ENABLE_CHAIN(c));
   env.run(10);
 
   // the check clock of a capture rejected for low power
   env.apb_write_ok(threshold, 0xffffffffu);
-  auto first = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+  auto first = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
   env.wait_until([&] { return first->done; }, 100, "the first START");
   const uint64_t check =
       trace.wait_for("the check clock", first->apply_clock, 100000,
@@ -1409,7 +1408,7 @@ TestRegistrar check_threshold_edge("check_threshold_edge", 400000, [](Env &env) 
 
   for (int offset = -1; offset <= 0; offset++) {
     const uint32_t count = env.apb_read(low_power);
-    auto go = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused");
     const uint64_t at = go->apply_clock + latency;
@@ -1484,8 +1483,8 @@ TestRegistrar capture_own_edge("capture_own_edge", 600000, [](Env &env) {
   Trace trace(env);
   const int c = CHAINS - 1, beats = 32;
   const uint32_t start_word = CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT;
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_SINGLE);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_ENABLE), CRB_ADAPT_ENABLE_CHAIN(c));
+  env.apb_write_ok(engine_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_SINGLE);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_ENABLE), CRB_ADAPT_ENABLE_CHAIN(c));
   env.run(10);
 
   auto first_in = [&](crb::SeqState state, uint64_t from) {
@@ -1494,7 +1493,7 @@ TestRegistrar capture_own_edge("capture_own_edge", 600000, [](Env &env) {
   uint64_t free_offset = 0, solve_offset = 0;
   for (int round = 0; round < 3; round++) {
     const uint64_t before = env.model().engine().iterations_ended();
-    auto go = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused");
     const uint64_t a = go->apply_clock;
@@ -1545,14 +1544,14 @@ TestRegistrar capture_setting_edge("capture_setting_edge", 200000, [](Env &env) 
   const int c = CHAINS - 1;
   const uint32_t holdoff = 20;
   const uint32_t start_word = CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT;
-  const uint16_t clip = adapt_reg(CRB_ADAPT_CLIP);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_HOLDOFF), holdoff);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_CAPTURE | CRB_ADAPT_CTRL_CHECK_OFF);
+  const uint16_t clip = engine_reg(CRB_ADAPT_CLIP);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_HOLDOFF), holdoff);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_CAPTURE | CRB_ADAPT_CTRL_CHECK_OFF);
   const uint32_t clip_reset = env.apb_read(clip);
 
   uint32_t counts[2] = {};
   for (int offset = -1; offset <= 0; offset++) {
-    auto go = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused");
     const uint64_t t2 = go->apply_clock + 3 + holdoff;
@@ -1561,8 +1560,8 @@ TestRegistrar capture_setting_edge("capture_setting_edge", 200000, [](Env &env) 
     env.wait_until([&] { return env.model().engine().state() == crb::SeqState::HOLD; }, 100000, "the held capture");
     env.check(trace.engine(t2) == crb::SeqState::LEAD_IN && trace.engine(t2 + 1) == crb::SeqState::CAPTURE,
               format("offset %d: t2 is not the last LEAD_IN clock", offset));
-    counts[offset + 1] = env.apb_read(adapt_reg(CRB_ADAPT_LAST_CAPTURE)) & CRB_ADAPT_CAPTURE_CLIP_MASK;
-    env.apb_write_ok(adapt_reg(CRB_ADAPT_START), CRB_ADAPT_START_RELEASE);
+    counts[offset + 1] = env.apb_read(engine_reg(CRB_ADAPT_LAST_CAPTURE)) & CRB_ADAPT_CAPTURE_CLIP_MASK;
+    env.apb_write_ok(engine_reg(CRB_ADAPT_START), CRB_ADAPT_START_RELEASE);
     wait_engine_idle(env);
     env.apb_write_ok(clip, clip_reset);
     env.run(10);
@@ -1577,9 +1576,9 @@ TestRegistrar capture_setting_edge("capture_setting_edge", 200000, [](Env &env) 
 // rho at its top with apply clock two before, one before and in the alignment start pulse
 TestRegistrar rho_start_edge("rho_start_edge", 1200000, [](Env &env) {
   const int c = CHAINS - 1;
-  setting_at_unit_start(env, crb::SeqState::ALIGN, adapt_reg(CRB_ADAPT_RHO), 0xffffu, [&env, c](bool reached) {
-    const uint32_t align = env.apb_read(adapt_reg(CRB_ADAPT_LAST_ALIGN));
-    const uint32_t result = env.apb_read(adapt_reg(CRB_ADAPT_LAST_RESULT));
+  setting_at_unit_start(env, crb::SeqState::ALIGN, engine_reg(CRB_ADAPT_RHO), 0xffffu, [&env, c](bool reached) {
+    const uint32_t align = env.apb_read(engine_reg(CRB_ADAPT_LAST_ALIGN));
+    const uint32_t result = env.apb_read(engine_reg(CRB_ADAPT_LAST_RESULT));
     const bool low = align & CRB_ADAPT_ALIGN_QUALITY_LOW;
     const uint32_t expected = reached ? result_word(c, CRB_ADAPT_REASON_ALIGN) : uint32_t(c) | CRB_ADAPT_RESULT_SWAPPED;
     env.check(result == expected, format("LAST_ALIGN %08x, LAST_RESULT %08x, expected %08x", align, result, expected));
@@ -1591,10 +1590,10 @@ TestRegistrar rho_start_edge("rho_start_edge", 1200000, [](Env &env) {
 // pulse
 TestRegistrar solver_start_edge("solver_start_edge", 1200000, [](Env &env) {
   const int c = CHAINS - 1;
-  setting_at_unit_start(env, crb::SeqState::SOLVE, adapt_reg(CRB_ADAPT_CROSS_FLOOR), 0x7f7fffffu,
+  setting_at_unit_start(env, crb::SeqState::SOLVE, engine_reg(CRB_ADAPT_CROSS_FLOOR), 0x7f7fffffu,
                         [&env, c](bool reached) {
-                          const uint32_t ill = env.apb_read(adapt_reg(CRB_ADAPT_LAST_ILL));
-                          const uint32_t result = env.apb_read(adapt_reg(CRB_ADAPT_LAST_RESULT));
+                          const uint32_t ill = env.apb_read(engine_reg(CRB_ADAPT_LAST_ILL));
+                          const uint32_t result = env.apb_read(engine_reg(CRB_ADAPT_LAST_RESULT));
                           const uint32_t expected =
                               reached ? result_word(c, CRB_ADAPT_REASON_ILL) : uint32_t(c) | CRB_ADAPT_RESULT_SWAPPED;
                           env.check(result == expected, format("LAST_ILL %x, LAST_RESULT %08x, expected %08x", ill,
@@ -1608,8 +1607,8 @@ TestRegistrar solver_start_edge("solver_start_edge", 1200000, [](Env &env) {
 TestRegistrar solver_damping_start_edge("solver_damping_start_edge", 1200000, [](Env &env) {
   settings_at_unit_start(env, crb::SeqState::SOLVE,
                          {
-                             {adapt_reg(CRB_ADAPT_LAMBDA), 0x7f7fffffu, solver_flag(env, CRB_ADAPT_ILL_PIVOT, "LAMBDA")},
-                             {adapt_reg(CRB_ADAPT_DAMP_FLOOR), 0xff7fffffu,
+                             {engine_reg(CRB_ADAPT_LAMBDA), 0x7f7fffffu, solver_flag(env, CRB_ADAPT_ILL_PIVOT, "LAMBDA")},
+                             {engine_reg(CRB_ADAPT_DAMP_FLOOR), 0xff7fffffu,
                               solver_flag(env, CRB_ADAPT_ILL_PIVOT, "DAMP_FLOOR")},
                          });
 });
@@ -1619,9 +1618,9 @@ TestRegistrar solver_damping_start_edge("solver_damping_start_edge", 1200000, []
 TestRegistrar solver_threshold_start_edge("solver_threshold_start_edge", 1200000, [](Env &env) {
   settings_at_unit_start(env, crb::SeqState::SOLVE,
                          {
-                             {adapt_reg(CRB_ADAPT_DIAG_FLOOR), 0x7f7fffffu,
+                             {engine_reg(CRB_ADAPT_DIAG_FLOOR), 0x7f7fffffu,
                               solver_flag(env, CRB_ADAPT_ILL_NO_SIGNAL, "DIAG_FLOOR")},
-                             {adapt_reg(CRB_ADAPT_EPSILON), 0x40000000u, solver_flag(env, CRB_ADAPT_ILL_PIVOT, "EPSILON")},
+                             {engine_reg(CRB_ADAPT_EPSILON), 0x40000000u, solver_flag(env, CRB_ADAPT_ILL_PIVOT, "EPSILON")},
                          });
 });
 
@@ -1634,9 +1633,9 @@ TestRegistrar obs_delay_start_edge("obs_delay_start_edge", 200000, [](Env &env) 
   const int c = CHAINS - 1;
   const uint32_t holdoff = 20, delay = 512;
   const uint32_t start_word = CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT;
-  const uint16_t obs_delay = adapt_reg(CRB_ADAPT_OBS_DELAY);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_HOLDOFF), holdoff);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_CAPTURE | CRB_ADAPT_CTRL_CHECK_OFF);
+  const uint16_t obs_delay = engine_reg(CRB_ADAPT_OBS_DELAY);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_HOLDOFF), holdoff);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_CAPTURE | CRB_ADAPT_CTRL_CHECK_OFF);
   env.check(env.apb_read(obs_delay) == 0, "OBS_DELAY is not 0");
 
   struct Capture {
@@ -1644,7 +1643,7 @@ TestRegistrar obs_delay_start_edge("obs_delay_start_edge", 200000, [](Env &env) 
     uint64_t length;
   };
   auto capture = [&](bool placed, int offset) {
-    auto go = queue(env, true, adapt_reg(CRB_ADAPT_START), start_word);
+    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused");
     const uint64_t p = go->apply_clock + 4 + holdoff;
@@ -1664,8 +1663,8 @@ TestRegistrar obs_delay_start_edge("obs_delay_start_edge", 200000, [](Env &env) 
               format("offset %d: the capture start pulse is not in clock %llu", offset, ull(p)));
     const uint64_t hold = trace.find(p, [&](uint64_t t) { return trace.engine(t) == crb::SeqState::HOLD; });
     env.check(hold != 0, "no HOLD clock in the trace");
-    const Capture result{bool(env.apb_read(adapt_reg(CRB_ADAPT_LAST_CAPTURE)) & CRB_ADAPT_CAPTURE_GAP), hold - p};
-    env.apb_write_ok(adapt_reg(CRB_ADAPT_START), CRB_ADAPT_START_RELEASE);
+    const Capture result{bool(env.apb_read(engine_reg(CRB_ADAPT_LAST_CAPTURE)) & CRB_ADAPT_CAPTURE_GAP), hold - p};
+    env.apb_write_ok(engine_reg(CRB_ADAPT_START), CRB_ADAPT_START_RELEASE);
     wait_engine_idle(env);
     env.obs_gap_from = env.obs_gap_to = 0;
     env.apb_write_ok(obs_delay, 0);

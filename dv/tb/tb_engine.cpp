@@ -9,19 +9,6 @@ namespace tb {
 
 namespace {
 
-constexpr uint16_t ENGINE_CTRL = CRB_EXT_ADAPT_BASE + CRB_ADAPT_CTRL;
-constexpr uint16_t ENGINE_ENABLE = CRB_EXT_ADAPT_BASE + CRB_ADAPT_ENABLE;
-constexpr uint16_t ENGINE_START = CRB_EXT_ADAPT_BASE + CRB_ADAPT_START;
-constexpr uint16_t ENGINE_HOLDOFF = CRB_EXT_ADAPT_BASE + CRB_ADAPT_HOLDOFF;
-constexpr uint16_t ENGINE_STATUS = CRB_EXT_ADAPT_BASE + CRB_ADAPT_STATUS;
-constexpr uint16_t ENGINE_IRQ_STATUS = CRB_EXT_ADAPT_BASE + CRB_ADAPT_IRQ_STATUS;
-constexpr uint16_t ENGINE_LEAD_IN = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LEAD_IN;
-constexpr uint16_t ENGINE_TIMEOUT = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LEAD_IN_TIMEOUT;
-constexpr uint16_t ENGINE_SAT_LIMIT = CRB_EXT_ADAPT_BASE + CRB_ADAPT_SAT_LIMIT;
-constexpr uint16_t ENGINE_LAST_RESULT = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LAST_RESULT;
-constexpr uint16_t ENGINE_LAST_CAPTURE = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LAST_CAPTURE;
-constexpr uint16_t ENGINE_LAST_ILL = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LAST_ILL;
-constexpr uint16_t ENGINE_LAST_SAT = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LAST_SAT;
 constexpr uint32_t RESULT_SWAPPED = CRB_ADAPT_RESULT_SWAPPED;
 
 // long enough for a full shadow bank rewrite between two markers
@@ -452,8 +439,7 @@ TestRegistrar lead_in_timeout("lead_in_timeout", 1000000, [](Env &env) {
 // REJECT reaches o_irq through the block bit and the output register in t1 + T + 2, so the two port
 // events lie HOLDOFF + T + 3 clocks apart. A visit with T = 64 follows as a reference.
 TestRegistrar lead_in_timeout_reset("lead_in_timeout_reset", 4400000, [](Env &env) {
-  constexpr uint16_t ENGINE_IRQ_ENABLE = CRB_EXT_ADAPT_BASE + CRB_ADAPT_IRQ_ENABLE;
-  env.reset();
+    env.reset();
   hold_downlink_low(env);
   const uint32_t timeout = env.apb_read(ENGINE_TIMEOUT);
   const uint32_t holdoff = env.apb_read(ENGINE_HOLDOFF);

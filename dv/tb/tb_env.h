@@ -12,6 +12,7 @@
 #include <vector>
 
 #include "Vcrb_dfe_top.h"
+#include "crb_dfe_regs.h"
 #include "crb_format.h"
 #include "crb_model_rf.h"
 #include "crb_model_top.h"
@@ -39,6 +40,29 @@ constexpr int CARRIERS = TB_CARRIERS;
 constexpr int STAGES = TB_STAGES;
 constexpr int GENERATORS = TB_GENERATORS;
 constexpr int BRANCHES = TB_BRANCHES;
+
+// engine registers
+constexpr uint16_t engine_reg(uint32_t offset) { return uint16_t(CRB_EXT_ADAPT_BASE + offset); }
+constexpr uint16_t ENGINE_CTRL = engine_reg(CRB_ADAPT_CTRL);
+constexpr uint16_t ENGINE_ENABLE = engine_reg(CRB_ADAPT_ENABLE);
+constexpr uint16_t ENGINE_START = engine_reg(CRB_ADAPT_START);
+constexpr uint16_t ENGINE_STATUS = engine_reg(CRB_ADAPT_STATUS);
+constexpr uint16_t ENGINE_IRQ_STATUS = engine_reg(CRB_ADAPT_IRQ_STATUS);
+constexpr uint16_t ENGINE_IRQ_ENABLE = engine_reg(CRB_ADAPT_IRQ_ENABLE);
+constexpr uint16_t ENGINE_HOLDOFF = engine_reg(CRB_ADAPT_HOLDOFF);
+constexpr uint16_t ENGINE_LEAD_IN = engine_reg(CRB_ADAPT_LEAD_IN);
+constexpr uint16_t ENGINE_CLIP = engine_reg(CRB_ADAPT_CLIP);
+constexpr uint16_t ENGINE_TX_POWER_MIN = engine_reg(CRB_ADAPT_TX_POWER_MIN);
+constexpr uint16_t ENGINE_OBS_POWER_MIN = engine_reg(CRB_ADAPT_OBS_POWER_MIN);
+constexpr uint16_t ENGINE_PEAK_MIN = engine_reg(CRB_ADAPT_PEAK_MIN);
+constexpr uint16_t ENGINE_RHO = engine_reg(CRB_ADAPT_RHO);
+constexpr uint16_t ENGINE_SAT_LIMIT = engine_reg(CRB_ADAPT_SAT_LIMIT);
+constexpr uint16_t ENGINE_TIMEOUT = engine_reg(CRB_ADAPT_LEAD_IN_TIMEOUT);
+constexpr uint16_t ENGINE_LAST_RESULT = engine_reg(CRB_ADAPT_LAST_RESULT);
+constexpr uint16_t ENGINE_LAST_CAPTURE = engine_reg(CRB_ADAPT_LAST_CAPTURE);
+constexpr uint16_t ENGINE_LAST_ALIGN = engine_reg(CRB_ADAPT_LAST_ALIGN);
+constexpr uint16_t ENGINE_LAST_ILL = engine_reg(CRB_ADAPT_LAST_ILL);
+constexpr uint16_t ENGINE_LAST_SAT = engine_reg(CRB_ADAPT_LAST_SAT);
 
 class TestFailure : public std::runtime_error {
 public:

@@ -17,7 +17,6 @@ namespace sr = crb::stats_reg;
 constexpr uint64_t SYMBOL = 1200;
 constexpr int CAPTURE_SAMPLES = 16384;
 
-uint16_t adapt_reg(uint32_t offset) { return uint16_t(CRB_EXT_ADAPT_BASE + offset); }
 uint16_t stats_reg(uint32_t offset) { return uint16_t(CRB_EXT_STATS_BASE + offset); }
 uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 
@@ -70,21 +69,21 @@ TestRegistrar capture_figures("capture_figures", 600000, [](Env &env) {
   }
   carriers(env, {-50.01, 50.01});
   const int c = CHAINS - 1;
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_HOLDOFF), 1600);
-  env.apb_write_ok(adapt_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_CAPTURE);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_HOLDOFF), 1600);
+  env.apb_write_ok(engine_reg(CRB_ADAPT_CTRL), CRB_ADAPT_MODE_CAPTURE);
 
   // clip level at full scale, at half the largest component of the first capture, and zero
   uint32_t level = CRB_ADAPT_CLIP_LEVEL_MASK;
   for (int round = 0; round < 3; round++) {
-    env.apb_write_ok(adapt_reg(CRB_ADAPT_CLIP), level);
-    env.apb_write_ok(adapt_reg(CRB_ADAPT_START), CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT);
+    env.apb_write_ok(engine_reg(CRB_ADAPT_CLIP), level);
+    env.apb_write_ok(engine_reg(CRB_ADAPT_START), CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT);
     env.wait_until([&] { return env.model().engine().state() == crb::SeqState::HOLD; }, 40000, "the held capture");
     env.run(4);
 
-    const uint32_t figures = env.apb_read(adapt_reg(CRB_ADAPT_LAST_CAPTURE));
-    const uint32_t tx_power = env.apb_read(adapt_reg(CRB_ADAPT_LAST_TX_POWER));
-    const uint32_t obs_power = env.apb_read(adapt_reg(CRB_ADAPT_LAST_OBS_POWER));
-    const uint32_t obs_peak = env.apb_read(adapt_reg(CRB_ADAPT_LAST_OBS_PEAK));
+    const uint32_t figures = env.apb_read(engine_reg(CRB_ADAPT_LAST_CAPTURE));
+    const uint32_t tx_power = env.apb_read(engine_reg(CRB_ADAPT_LAST_TX_POWER));
+    const uint32_t obs_power = env.apb_read(engine_reg(CRB_ADAPT_LAST_OBS_POWER));
+    const uint32_t obs_peak = env.apb_read(engine_reg(CRB_ADAPT_LAST_OBS_PEAK));
     const auto tx = read_buffer(env, CRB_MEM_TX_CAPTURE_BASE);
     const auto obs = read_buffer(env, CRB_MEM_OBS_CAPTURE_BASE);
 
@@ -113,7 +112,7 @@ TestRegistrar capture_figures("capture_figures", 600000, [](Env &env) {
     if (round == 1)
       env.check(clipped > 0 && clipped < uint32_t(CAPTURE_SAMPLES), format("round 1: %u samples clipped", clipped));
 
-    env.apb_write_ok(adapt_reg(CRB_ADAPT_START), CRB_ADAPT_START_RELEASE);
+    env.apb_write_ok(engine_reg(CRB_ADAPT_START), CRB_ADAPT_START_RELEASE);
     env.wait_until([&] { return env.model().engine().state() == crb::SeqState::IDLE; }, 100, "the release");
     level = round == 0 ? uint32_t(largest / 2) : 0u;
   }

@@ -15,17 +15,6 @@ namespace {
 
 using crb::SeqState;
 
-constexpr uint16_t engine_reg(uint32_t offset) { return uint16_t(CRB_EXT_ADAPT_BASE + offset); }
-constexpr uint16_t ENGINE_CTRL = engine_reg(CRB_ADAPT_CTRL);
-constexpr uint16_t ENGINE_ENABLE = engine_reg(CRB_ADAPT_ENABLE);
-constexpr uint16_t ENGINE_START = engine_reg(CRB_ADAPT_START);
-constexpr uint16_t ENGINE_STATUS = engine_reg(CRB_ADAPT_STATUS);
-constexpr uint16_t ENGINE_IRQ_STATUS = engine_reg(CRB_ADAPT_IRQ_STATUS);
-constexpr uint16_t ENGINE_IRQ_ENABLE = engine_reg(CRB_ADAPT_IRQ_ENABLE);
-constexpr uint16_t ENGINE_HOLDOFF = engine_reg(CRB_ADAPT_HOLDOFF);
-constexpr uint16_t ENGINE_PEAK_MIN = engine_reg(CRB_ADAPT_PEAK_MIN);
-constexpr uint16_t ENGINE_LEAD_IN = engine_reg(CRB_ADAPT_LEAD_IN);
-constexpr uint16_t ENGINE_SAT_LIMIT = engine_reg(CRB_ADAPT_SAT_LIMIT);
 constexpr uint16_t COEF_RE0 = uint16_t(CRB_EXT_ADAPT_COEF_BASE + CRB_ADAPT_COEF_RE(0));
 constexpr uint16_t COEF_IM0 = uint16_t(CRB_EXT_ADAPT_COEF_BASE + CRB_ADAPT_COEF_IM(0));
 
