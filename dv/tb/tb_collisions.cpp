@@ -292,42 +292,12 @@ void wait_engine_idle(Env &env, uint64_t timeout = 2000) {
 
 // noise-like carriers at -50 and +50 MHz, identity tables in both banks, predistorter on, observation on
 void adapt_traffic(Env &env) {
-  env.reset();
-  env.timing.strobe_on = true;
-  env.timing.first = env.since_reset() + 30;
-  env.timing.period = SYMBOL_CLOCKS;
-  env.obs_on = true;
-  for (int c = 0; c < CHAINS; c++) {
-    for (int k = 0; k < CARRIERS && k < 2; k++) {
-      env.source[c][k].pattern = CarrierSource::Pattern::RANDOM;
-      env.source[c][k].amplitude = 0.25;
-      const double mhz = k == 0 ? -50.01 : 50.01;
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_FREQ(k)), uint32_t(int64_t(std::llround(mhz / 737.28 * 4294967296.0))));
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_CTRL(k)), car_ctrl(true, 0x4000));
-    }
-    env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
-  }
-  for (int round = 0; round < 2; round++) {
-    for (int c = 0; c < CHAINS; c++) {
-      for (int b = 0; b < BRANCHES; b++) {
-        auto w = env.axi_write(lut_addr(c, b, 0), std::vector<uint32_t>(256, b == 0 ? 0x4000u : 0u), 1, uint8_t(b));
-        env.check(w->bresp == crb::AXI_OKAY, "identity table write refused");
-      }
-      env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
-    }
-    env.wait_until(
-        [&] {
-          for (int c = 0; c < CHAINS; c++)
-            if (peek(env, chain_reg(c, CRB_CH_STATUS)) & CRB_CH_STATUS_SWAP_PENDING) return false;
-          return true;
-        },
-        3 * SYMBOL_CLOCKS, "the identity swaps");
-  }
-  for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
-  env.apb_write_ok(engine_reg(CRB_ADAPT_HOLDOFF), 300);
-  env.apb_write_ok(engine_reg(CRB_ADAPT_LEAD_IN), 64);
-  env.apb_write_ok(engine_reg(CRB_ADAPT_PEAK_MIN), 0x1000);
-  env.apb_write_ok(engine_reg(CRB_ADAPT_SAT_LIMIT), CRB_ADAPT_SAT_LIMIT_MASK);
+  TrafficSetup setup;
+  setup.symbol = SYMBOL_CLOCKS;
+  setup.holdoff = 300;
+  setup.lead_in = 64;
+  setup.sat_limit = CRB_ADAPT_SAT_LIMIT_MASK;
+  adaptation_traffic(env, 0.25, 3 * SYMBOL_CLOCKS, setup);
 }
 
 struct Setting {

@@ -216,9 +216,9 @@ void clear_irq(Env &env, const std::string &what) {
 // noise-like carriers at -50 and +50 MHz on every chain, identity tables in both banks, observation
 // on, every engine interrupt enabled up to o_irq
 void traffic(Env &env) {
-  adaptation_traffic(env, 0.25, 3 * SYMBOL);
-  env.apb_write_ok(ENGINE_IRQ_ENABLE, ALL_IRQ);
-  env.apb_write_ok(CRB_IRQ_ENABLE, CRB_IRQ_BLOCK(0));
+  TrafficSetup setup;
+  setup.irq_enable = ALL_IRQ;
+  adaptation_traffic(env, 0.25, 3 * SYMBOL, setup);
 }
 
 // capture-only mode with HOLDOFF 300, LEAD_IN 64 and the given settings, sequencer states logged

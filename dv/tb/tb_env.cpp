@@ -825,7 +825,7 @@ void swap_luts(Env &env, int c) {
 }
 
 // identity tables swapped into both banks of every chain, predistorter on
-void identity_luts(Env &env, uint64_t swap_timeout) {
+void identity_luts(Env &env, uint64_t swap_timeout, uint32_t swap_wait) {
   const std::vector<uint32_t> unity(256, 0x4000u), zero(256, 0u);
   for (int round = 0; round < 2; round++) {
     for (int c = 0; c < CHAINS; c++) {
@@ -838,7 +838,7 @@ void identity_luts(Env &env, uint64_t swap_timeout) {
     env.wait_until(
         [&] {
           for (int c = 0; c < CHAINS; c++)
-            if (chain_status_has(env, c, CRB_CH_STATUS_SWAP_PENDING)) return false;
+            if (chain_status_has(env, c, swap_wait)) return false;
           return true;
         },
         swap_timeout, "the identity swaps");
@@ -846,13 +846,13 @@ void identity_luts(Env &env, uint64_t swap_timeout) {
   for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_register(c, CRB_CH_CTRL), 0);
 }
 
-// noise-like carriers at -50.01 and +50.01 MHz on every chain with 1200-clock symbols, observation on,
-// identity tables, HOLDOFF 1600 and PEAK_MIN 0x1000
-void adaptation_traffic(Env &env, double amplitude, uint64_t swap_timeout) {
+// noise-like carriers at -50.01 and +50.01 MHz on every chain, observation on, identity tables,
+// PEAK_MIN 0x1000
+void adaptation_traffic(Env &env, double amplitude, uint64_t swap_timeout, const TrafficSetup &setup) {
   env.reset();
   env.timing.strobe_on = true;
   env.timing.first = env.since_reset() + 30;
-  env.timing.period = 1200;
+  env.timing.period = setup.symbol;
   env.obs_on = true;
   for (int c = 0; c < CHAINS; c++) {
     for (int k = 0; k < CARRIERS && k < 2; k++) {
@@ -866,9 +866,17 @@ void adaptation_traffic(Env &env, double amplitude, uint64_t swap_timeout) {
     }
     env.apb_write_ok(chain_register(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
   }
-  identity_luts(env, swap_timeout);
-  env.apb_write_ok(CRB_EXT_ADAPT_BASE + CRB_ADAPT_HOLDOFF, 1600);
-  env.apb_write_ok(CRB_EXT_ADAPT_BASE + CRB_ADAPT_PEAK_MIN, 0x1000);
+  identity_luts(env, swap_timeout, setup.swap_wait);
+
+  // engine settings
+  env.apb_write_ok(ENGINE_HOLDOFF, setup.holdoff);
+  if (setup.lead_in) env.apb_write_ok(ENGINE_LEAD_IN, *setup.lead_in);
+  env.apb_write_ok(ENGINE_PEAK_MIN, 0x1000);
+  if (setup.sat_limit) env.apb_write_ok(ENGINE_SAT_LIMIT, *setup.sat_limit);
+  if (setup.irq_enable) {
+    env.apb_write_ok(ENGINE_IRQ_ENABLE, setup.irq_enable);
+    env.apb_write_ok(CRB_IRQ_ENABLE, CRB_IRQ_BLOCK(0));
+  }
 }
 
 }  // namespace tb

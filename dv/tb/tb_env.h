@@ -5,6 +5,7 @@
 #include <deque>
 #include <functional>
 #include <memory>
+#include <optional>
 #include <random>
 #include <set>
 #include <stdexcept>
@@ -319,8 +320,19 @@ void axi_write_ok(Env &env, uint32_t addr, const std::vector<uint32_t> &data, ui
 std::vector<uint32_t> sinc_pulse_taps(double scale);
 void write_pulses(Env &env, int c, double scale);
 void swap_luts(Env &env, int c);
-void identity_luts(Env &env, uint64_t swap_timeout);
-void adaptation_traffic(Env &env, double amplitude, uint64_t swap_timeout);
+void identity_luts(Env &env, uint64_t swap_timeout, uint32_t swap_wait = CRB_CH_STATUS_SWAP_PENDING);
+
+// symbol period, swap wait and engine settings of the adaptation traffic; an empty setting keeps its
+// reset value
+struct TrafficSetup {
+  uint64_t symbol = 1200;
+  uint32_t swap_wait = CRB_CH_STATUS_SWAP_PENDING;  // chain status bits that must clear after each swap round
+  uint32_t holdoff = 1600;
+  std::optional<uint32_t> lead_in;
+  std::optional<uint32_t> sat_limit;
+  uint32_t irq_enable = 0;  // engine interrupts routed to o_irq
+};
+void adaptation_traffic(Env &env, double amplitude, uint64_t swap_timeout, const TrafficSetup &setup = {});
 
 // tests
 using TestFunction = std::function<void(Env &)>;

@@ -150,43 +150,11 @@ private:
 // two noise-like carriers per chain, identity tables in both banks, observation on, and the engine's
 // interrupts routed to o_irq
 void busy_block(Env &env) {
-  env.reset();
-  env.timing.strobe_on = true;
-  env.timing.first = env.since_reset() + 30;
-  env.timing.period = SYMBOL;
-  env.obs_on = true;
-  for (int c = 0; c < CHAINS; c++) {
-    for (int k = 0; k < CARRIERS && k < 2; k++) {
-      env.source[c][k].pattern = CarrierSource::Pattern::RANDOM;
-      env.source[c][k].amplitude = 0.25;
-      const double mhz = k == 0 ? -50.01 : 50.01;
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_FREQ(k)), uint32_t(int64_t(std::llround(mhz / 737.28 * 4294967296.0))));
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_CTRL(k)), (0x4000u << CRB_CAR_CTRL_GAIN_SHIFT) | CRB_CAR_CTRL_ENABLE);
-    }
-    env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
-  }
-  for (int round = 0; round < 2; round++) {
-    for (int c = 0; c < CHAINS; c++) {
-      for (int b = 0; b < BRANCHES; b++) {
-        auto write = env.axi_write(lut_addr(c, b, 0), std::vector<uint32_t>(256, b == 0 ? 0x4000u : 0u), 1, uint8_t(b));
-        env.check(write->bresp == crb::AXI_OKAY, format("identity table write of chain %d refused", c));
-      }
-      env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
-    }
-    env.wait_until(
-        [&] {
-          for (int c = 0; c < CHAINS; c++)
-            if (chain_status(env, c) & (CRB_CH_STATUS_SWAP_PENDING | CRB_CH_STATUS_PLAN_LOCK)) return false;
-          return true;
-        },
-        4 * SYMBOL, "the identity swaps and the plans");
-  }
-  for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
-  env.apb_write_ok(ENGINE_HOLDOFF, 1600);
-  env.apb_write_ok(ENGINE_PEAK_MIN, 0x1000);
-  env.apb_write_ok(ENGINE_IRQ_ENABLE, CRB_ADAPT_IRQ_DONE | CRB_ADAPT_IRQ_REJECT | CRB_ADAPT_IRQ_ILL |
-                                          CRB_ADAPT_IRQ_CAPTURED);
-  env.apb_write_ok(CRB_IRQ_ENABLE, CRB_IRQ_BLOCK(0));
+  TrafficSetup setup;
+  setup.symbol = SYMBOL;
+  setup.swap_wait = CRB_CH_STATUS_SWAP_PENDING | CRB_CH_STATUS_PLAN_LOCK;
+  setup.irq_enable = CRB_ADAPT_IRQ_DONE | CRB_ADAPT_IRQ_REJECT | CRB_ADAPT_IRQ_ILL | CRB_ADAPT_IRQ_CAPTURED;
+  adaptation_traffic(env, 0.25, 4 * SYMBOL, setup);
 }
 
 // a held capture-only capture of chain c, released again: both buffers known, CAPTURED pending
