@@ -163,6 +163,13 @@ void expect_counters(Env &env, const Record &before, const Record &after, int mo
   }
 }
 
+// a held capture of chain c since before: nothing counted, CAPTURED alone and LAST_RESULT c
+void expect_held(Env &env, int c, const Record &before, const Record &after, const std::string &what) {
+  expect_counters(env, before, after, -1, what);
+  env.check(after.irq == CRB_ADAPT_IRQ_CAPTURED && after.result == uint32_t(c),
+            format("%s: IRQ_STATUS %x, LAST_RESULT %08x", what.c_str(), after.irq, after.result));
+}
+
 int done_index(int c) { return c * COUNTERS_PER_CHAIN; }
 int reject_index(int c, uint32_t reason) { return c * COUNTERS_PER_CHAIN + 1 + int(reason); }
 
@@ -228,6 +235,16 @@ void capture_only(Env &env, StateLog &log, const std::vector<std::pair<uint16_t,
   env.apb_write_ok(ENGINE_LEAD_IN, 64);
   for (const auto &setting : settings) env.apb_write_ok(setting.first, setting.second);
   env.apb_write_ok(ENGINE_CTRL, MODE_CAPTURE);
+  log.attach(env);
+}
+
+// single mode with the capture checks off on chain c and HOLDOFF 300, sequencer states logged
+void single_check_off(Env &env, StateLog &log, int c) {
+  traffic(env);
+  env.apb_write_ok(ENGINE_HOLDOFF, 300);
+  env.apb_write_ok(ENGINE_CTRL, MODE_SINGLE | CRB_ADAPT_CTRL_CHECK_OFF);
+  env.apb_write_ok(ENGINE_ENABLE, CRB_ADAPT_ENABLE_CHAIN(c));
+  env.run(3 * SYMBOL);
   log.attach(env);
 }
 
@@ -342,10 +359,7 @@ TestRegistrar engine_start_refusals("engine_start_refusals", 600000, [](Env &env
   auto again = access_at(env, true, ENGINE_START, start_word(c), released + 6, "START after the RELEASE");
   env.check(!again->slverr, "START in IDLE after the RELEASE refused");
   wait_state(env, SeqState::HOLD, 20000, "HOLD of the capture started after the RELEASE");
-  Record after = record(env);
-  expect_counters(env, before, after, -1, "capture after the RELEASE");
-  env.check(after.irq == CRB_ADAPT_IRQ_CAPTURED && after.result == uint32_t(c),
-            format("capture after the RELEASE: IRQ_STATUS %x, LAST_RESULT %08x", after.irq, after.result));
+  expect_held(env, c, before, record(env), "capture after the RELEASE");
   env.apb_write_ok(ENGINE_START, CRB_ADAPT_START_RELEASE);
   clear_irq(env, "capture after the RELEASE");
 
@@ -687,9 +701,7 @@ TestRegistrar engine_mode_switch("engine_mode_switch", 1000000, [](Env &env) {
   env.apb_write_ok(ENGINE_CTRL, MODE_SINGLE);
   wait_state(env, SeqState::HOLD, 20000, "capture-only to single: HOLD");
   Record after = record(env);
-  expect_counters(env, before, after, -1, "capture-only to single");
-  env.check(after.irq == CRB_ADAPT_IRQ_CAPTURED && after.result == uint32_t(c),
-            format("capture-only to single: IRQ_STATUS %x, LAST_RESULT %08x", after.irq, after.result));
+  expect_held(env, c, before, after, "capture-only to single");
   env.apb_write_ok(ENGINE_START, CRB_ADAPT_START_RELEASE);
   env.run(4);
   env.check(engine_state(env) == SeqState::IDLE, "RELEASE under single mode not taken");
@@ -820,9 +832,7 @@ TestRegistrar engine_flush_edges("engine_flush_edges", 600000, [](Env &env) {
     } else {
       env.check(engine_state(env) == SeqState::HOLD && log.first(SeqState::DRAIN, go) == 0,
                 what + ": the capture is not held");
-      expect_counters(env, before, after, -1, what);
-      env.check(after.irq == CRB_ADAPT_IRQ_CAPTURED && after.result == uint32_t(c),
-                format("%s: IRQ_STATUS %x, LAST_RESULT %08x", what.c_str(), after.irq, after.result));
+      expect_held(env, c, before, after, what);
       env.apb_write_ok(ENGINE_START, CRB_ADAPT_START_RELEASE);
       clear_irq(env, what);
     }
@@ -1127,14 +1137,9 @@ TestRegistrar engine_flush_units("engine_flush_units", 1500000, [](Env &env) {
 // has no abort, completes in DRAIN and leaves its solution in the store. The reads are compared with
 // the model by the test, so that every case runs before the verdict.
 TestRegistrar engine_coef_store("engine_coef_store", 1000000, [](Env &env) {
-  traffic(env);
   const int c = CHAINS - 1;
-  env.apb_write_ok(ENGINE_HOLDOFF, 300);
-  env.apb_write_ok(ENGINE_CTRL, MODE_SINGLE | CRB_ADAPT_CTRL_CHECK_OFF);
-  env.apb_write_ok(ENGINE_ENABLE, CRB_ADAPT_ENABLE_CHAIN(c));
-  env.run(3 * SYMBOL);
   StateLog log;
-  log.attach(env);
+  single_check_off(env, log, c);
 
   const uint16_t coef = uint16_t(CRB_EXT_ADAPT_COEF_BASE + CRB_ADAPT_COEF_RE(0));
   std::vector<std::string> problems;
@@ -1192,17 +1197,10 @@ TestRegistrar engine_coef_store("engine_coef_store", 1000000, [](Env &env) {
 // synthesis, with a loop gain of 0.04 that saturates the table. LAST_ILL and LAST_SAT of that check
 // clock must be written as in any other check clock, and nothing may be counted.
 TestRegistrar engine_fit_check_abort("engine_fit_check_abort", 1000000, [](Env &env) {
-  traffic(env);
   const int c = CHAINS - 1;
-  const uint16_t last_ill = engine_reg(CRB_ADAPT_LAST_ILL);
-  const uint16_t last_sat = engine_reg(CRB_ADAPT_LAST_SAT);
   const uint16_t diag_floor = engine_reg(CRB_ADAPT_DIAG_FLOOR);
-  env.apb_write_ok(ENGINE_HOLDOFF, 300);
-  env.apb_write_ok(ENGINE_CTRL, MODE_SINGLE | CRB_ADAPT_CTRL_CHECK_OFF);
-  env.apb_write_ok(ENGINE_ENABLE, CRB_ADAPT_ENABLE_CHAIN(c));
-  env.run(3 * SYMBOL);
   StateLog log;
-  log.attach(env);
+  single_check_off(env, log, c);
 
   const uint64_t from = ended(env);
   const uint64_t calibration = write_now(env, ENGINE_START, start_word(c), "calibration START");
@@ -1213,8 +1211,8 @@ TestRegistrar engine_fit_check_abort("engine_fit_check_abort", 1000000, [](Env &
             "the calibration iteration did not reach the synthesis");
   const uint64_t checks[] = {log.first(SeqState::CHECK, log.first(SeqState::SOLVE, calibration)) - calibration,
                              log.first(SeqState::CHECK, log.first(SeqState::SYNTH, calibration)) - calibration};
-  const uint32_t ill_before = env.apb_read(last_ill);
-  const uint32_t sat_before = env.apb_read(last_sat);
+  const uint32_t ill_before = env.apb_read(ENGINE_LAST_ILL);
+  const uint32_t sat_before = env.apb_read(ENGINE_LAST_SAT);
   env.check(ill_before == 0 && sat_before == 0,
             format("the calibration left LAST_ILL %x and LAST_SAT %u, so the aborted check clocks would not show",
                    ill_before, sat_before));
@@ -1251,7 +1249,7 @@ TestRegistrar engine_fit_check_abort("engine_fit_check_abort", 1000000, [](Env &
               format("%s: IRQ_STATUS %x, LAST_RESULT %08x after an abort", what.c_str(), after.irq, after.result));
 
     uint32_t model = 0;
-    const uint32_t rtl = unchecked_read(env, solve ? last_ill : last_sat, &model);
+    const uint32_t rtl = unchecked_read(env, solve ? ENGINE_LAST_ILL : ENGINE_LAST_SAT, &model);
     std::printf("%s: %s reads %x, model %x\n", what.c_str(), solve ? "LAST_ILL" : "LAST_SAT", rtl, model);
     if (rtl != model) problems.push_back(what + ": RTL and model differ");
     const uint32_t flagged = CRB_ADAPT_ILL_NO_SIGNAL | CRB_ADAPT_ILL_ZERO;
