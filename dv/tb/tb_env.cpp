@@ -879,4 +879,28 @@ void adaptation_traffic(Env &env, double amplitude, uint64_t swap_timeout, const
   }
 }
 
+// both banks of chain c get the tables, so the random power-up contents are never used; the last
+// table and tap 0 serve every branch beyond the lists
+void load_luts(Env &env, int c, const std::vector<std::vector<uint32_t>> &tables, const std::vector<uint32_t> &taps) {
+  for (int round = 0; round < 2; round++) {
+    for (int b = 0; b < BRANCHES; b++) {
+      axi_write_ok(env, CRB_MEM_LUT_BRANCH(c, b), tables[std::min(size_t(b), tables.size() - 1)]);
+      env.apb_write_ok(chain_register(c, CRB_CH_DPD_TAP(b)), b < int(taps.size()) ? taps[size_t(b)] : 0u);
+    }
+    swap_luts(env, c);
+  }
+}
+
+StatsResults read_stats_results(Env &env) {
+  namespace sr = crb::stats_reg;
+  const auto stats_register = [](uint16_t offset) { return uint16_t(CRB_EXT_STATS_BASE + offset); };
+  StatsResults r;
+  r.samples = env.apb_read(stats_register(sr::SAMPLES));
+  r.power = env.apb_read(stats_register(sr::POWER_LO));
+  r.power |= uint64_t(env.apb_read(stats_register(sr::POWER_HI))) << 32;
+  r.peak = env.apb_read(stats_register(sr::PEAK));
+  for (int j = 0; j < sr::THRESHOLDS; j++) r.ccdf[size_t(j)] = env.apb_read(stats_register(sr::ccdf(j)));
+  return r;
+}
+
 }  // namespace tb

@@ -1,6 +1,7 @@
 #ifndef TB_ENV_H
 #define TB_ENV_H
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <functional>
@@ -333,6 +334,19 @@ struct TrafficSetup {
   uint32_t irq_enable = 0;  // engine interrupts routed to o_irq
 };
 void adaptation_traffic(Env &env, double amplitude, uint64_t swap_timeout, const TrafficSetup &setup = {});
+void load_luts(Env &env, int c, const std::vector<std::vector<uint32_t>> &tables, const std::vector<uint32_t> &taps);
+
+// statistics window results
+struct StatsResults {
+  uint32_t samples = 0;
+  uint64_t power = 0;
+  uint32_t peak = 0;
+  std::array<uint32_t, crb::stats_reg::THRESHOLDS> ccdf{};
+  bool operator==(const StatsResults &o) const {
+    return samples == o.samples && power == o.power && peak == o.peak && ccdf == o.ccdf;
+  }
+};
+StatsResults read_stats_results(Env &env);
 
 // tests
 using TestFunction = std::function<void(Env &)>;

@@ -146,18 +146,6 @@ std::vector<uint32_t> lut(const std::function<std::complex<double>(double)> &gai
   return words;
 }
 
-// both banks of chain c get the tables, so the random power-up contents are never used
-void load_luts(Env &env, int c, const std::vector<std::vector<uint32_t>> &tables,
-               const std::vector<uint32_t> &taps) {
-  for (int round = 0; round < 2; round++) {
-    for (int b = 0; b < BRANCHES; b++) {
-      axi_write_ok(env, lut_word_addr(c, b, 0), tables[std::min(size_t(b), tables.size() - 1)]);
-      env.apb_write_ok(chain_addr(c, CRB_CH_DPD_TAP(b)), b < int(taps.size()) ? taps[size_t(b)] : 0u);
-    }
-    swap_luts(env, c);
-  }
-}
-
 // both pulse banks of every chain, each taken by a plan
 void load_pulses(Env &env, double scale) {
   for (int round = 0; round < 2; round++) {
@@ -182,23 +170,6 @@ void cfr_thresholds(Env &env, int c, uint16_t base) {
 
 // statistics window
 
-struct WindowResult {
-  uint32_t samples = 0;
-  uint64_t power = 0;
-  uint32_t peak = 0;
-  uint32_t ccdf[sr::THRESHOLDS] = {};
-};
-
-WindowResult read_results(Env &env) {
-  WindowResult r;
-  r.samples = env.apb_read(stats_addr(sr::SAMPLES));
-  r.power = env.apb_read(stats_addr(sr::POWER_LO));
-  r.power |= uint64_t(env.apb_read(stats_addr(sr::POWER_HI))) << 32;
-  r.peak = env.apb_read(stats_addr(sr::PEAK));
-  for (int j = 0; j < sr::THRESHOLDS; j++) r.ccdf[j] = env.apb_read(stats_addr(sr::ccdf(j)));
-  return r;
-}
-
 void wait_window(Env &env, uint64_t timeout, uint64_t poll = 400) {
   const uint64_t limit = env.cycle() + timeout;
   while (env.apb_read(stats_addr(sr::STATUS)) & sr::STATUS_BUSY) {
@@ -215,7 +186,7 @@ void start_window(Env &env, int c, int tap, uint32_t length, bool dl_only = fals
 }
 
 // rules that hold for any stream, checked on the values the RTL returned
-void check_window(Env &env, const WindowResult &r, uint32_t length, const uint32_t *thresh, const std::string &what) {
+void check_window(Env &env, const StatsResults &r, uint32_t length, const uint32_t *thresh, const std::string &what) {
   env.check(r.samples == 2 * length, format("%s: SAMPLES %u for LENGTH %u", what.c_str(), r.samples, length));
   env.check(r.power <= uint64_t(r.samples) * r.peak,
             format("%s: POWER %llu above SAMPLES x PEAK", what.c_str(), (unsigned long long)r.power));
@@ -360,7 +331,7 @@ TestRegistrar stats_ccdf("stats_ccdf", 1500000, [](Env &env) {
       const uint32_t length = tap == 1 ? 6000 : 4096;
       start_window(env, c, tap, length);
       wait_window(env, 20000);
-      const WindowResult r = read_results(env);
+      const StatsResults r = read_stats_results(env);
       check_window(env, r, length, thresh, format("chain %d tap %d", c, tap));
       env.check(r.ccdf[sr::THRESHOLDS - 1] == 0, "samples at full-scale power");
       env.check(r.ccdf[0] == r.samples && r.ccdf[7] > 0 && r.ccdf[7] < r.samples,
@@ -376,7 +347,7 @@ TestRegistrar stats_ccdf("stats_ccdf", 1500000, [](Env &env) {
   for (int c = 0; c < CHAINS; c++) {
     start_window(env, c, 2, 5000, true);
     wait_window(env, 40000);
-    check_window(env, read_results(env), 5000, thresh, format("chain %d DL_ONLY", c));
+    check_window(env, read_stats_results(env), 5000, thresh, format("chain %d DL_ONLY", c));
   }
   clear_done(env);
 });
@@ -397,7 +368,7 @@ TestRegistrar stats_window("stats_window", 1000000, [](Env &env) {
   // the smallest window
   start_window(env, 0, 0, 1);
   wait_window(env, 200, 1);
-  check_window(env, read_results(env), 1, thresh, "LENGTH 1");
+  check_window(env, read_stats_results(env), 1, thresh, "LENGTH 1");
   env.check(env.top().o_irq, "o_irq low after a window with DONE enabled");
   clear_done(env);
 
@@ -406,7 +377,7 @@ TestRegistrar stats_window("stats_window", 1000000, [](Env &env) {
   for (int n = 0; n < 5; n++) {
     env.run(600);
     env.check(env.apb_read(stats_addr(sr::STATUS)) == sr::STATUS_BUSY, "not busy in the longest window");
-    env.check(read_results(env).samples == 2, "results changed during a window");
+    env.check(read_stats_results(env).samples == 2, "results changed during a window");
   }
 
   // settings written during a window wait for the next START, which restarts
@@ -416,7 +387,7 @@ TestRegistrar stats_window("stats_window", 1000000, [](Env &env) {
   thresh[3] = 0;
   env.apb_write_ok(stats_addr(sr::CMD), sr::CMD_START | sr::CMD_ABORT);
   wait_window(env, 400, 1);
-  check_window(env, read_results(env), 16, thresh, "restarted window");
+  check_window(env, read_stats_results(env), 16, thresh, "restarted window");
   clear_done(env);
 
   // abort while busy: no load, no DONE
@@ -425,7 +396,7 @@ TestRegistrar stats_window("stats_window", 1000000, [](Env &env) {
   env.apb_write_ok(stats_addr(sr::CMD), sr::CMD_ABORT);
   env.check(env.apb_read(stats_addr(sr::STATUS)) == 0, "busy after ABORT");
   env.check(env.apb_read(stats_addr(sr::IRQ_STATUS)) == 0, "DONE after ABORT");
-  env.check(read_results(env).samples == 32, "results loaded by an aborted window");
+  env.check(read_stats_results(env).samples == 32, "results loaded by an aborted window");
   env.apb_write_ok(stats_addr(sr::CMD), sr::CMD_ABORT);
   env.apb_write_ok(stats_addr(sr::CMD), 0);
 
@@ -773,7 +744,7 @@ uint32_t constant_power(Env &env, int c, int tap) {
   uint32_t thresh[sr::THRESHOLDS] = {};
   start_window(env, c, tap, 4096);
   wait_window(env, 20000);
-  const WindowResult r = read_results(env);
+  const StatsResults r = read_stats_results(env);
   check_window(env, r, 4096, thresh, format("chain %d tap %d", c, tap));
   env.check(r.power == uint64_t(r.samples) * r.peak,
             format("chain %d tap %d: POWER %llu is not SAMPLES x PEAK, the stream is not constant", c, tap,
@@ -1072,7 +1043,7 @@ TestRegistrar stats_resets("stats_resets", 1000000, [](Env &env) {
                      (unsigned long long)(status->apply_clock - release->apply_clock)));
     env.check(alarm->rdata & pr::alarm_power(last), "a chain reset cleared the alarm");
     wait_window(env, 20000);
-    check_window(env, read_results(env), 3000, std::vector<uint32_t>(16, 0).data(), format("chain %d", c));
+    check_window(env, read_stats_results(env), 3000, std::vector<uint32_t>(16, 0).data(), format("chain %d", c));
     for (int s = 0; s < STAGES; s++) env.apb_read(stats_addr(sr::peak_det(c, s)));
   }
 
@@ -1112,7 +1083,7 @@ TestRegistrar stats_resets("stats_resets", 1000000, [](Env &env) {
   start_window(env, 0, 2, 2000);
   wait_window(env, 10000);
   uint32_t zero[16] = {};
-  check_window(env, read_results(env), 2000, zero, "after the full reset");
+  check_window(env, read_stats_results(env), 2000, zero, "after the full reset");
   env.apb_read(prot_addr(pr::ch_out_power(0)));
 });
 
@@ -1128,7 +1099,7 @@ TestRegistrar stats_smoke("stats_smoke", 300000, [](Env &env) {
   for (int c = 0; c < CHAINS; c++) {
     start_window(env, c, c % 3, 2048);
     wait_window(env, 10000, 200);
-    check_window(env, read_results(env), 2048, thresh, format("chain %d", c));
+    check_window(env, read_stats_results(env), 2048, thresh, format("chain %d", c));
   }
   const int last = CHAINS - 1;
   env.apb_write_ok(prot_addr(pr::IRQ_ENABLE), pr::alarm_power(last));

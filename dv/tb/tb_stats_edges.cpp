@@ -93,27 +93,7 @@ const Stream FULL_SCALE{1.0, 1.25 * M_PI, 2, 0.0, 0x4000};
 
 // statistics windows
 
-struct Results {
-  uint32_t samples = 0;
-  uint64_t power = 0;
-  uint32_t peak = 0;
-  Thresholds ccdf{};
-  bool operator==(const Results &o) const {
-    return samples == o.samples && power == o.power && peak == o.peak && ccdf == o.ccdf;
-  }
-};
-
-Results read_results(Env &env) {
-  Results r;
-  r.samples = env.apb_read(stats_addr(sr::SAMPLES));
-  r.power = env.apb_read(stats_addr(sr::POWER_LO));
-  r.power |= uint64_t(env.apb_read(stats_addr(sr::POWER_HI))) << 32;
-  r.peak = env.apb_read(stats_addr(sr::PEAK));
-  for (int j = 0; j < sr::THRESHOLDS; j++) r.ccdf[size_t(j)] = env.apb_read(stats_addr(sr::ccdf(j)));
-  return r;
-}
-
-std::string describe(const Results &r) {
+std::string describe(const StatsResults &r) {
   std::string s = format("SAMPLES %u POWER %llu PEAK %u CCDF", r.samples, ull(r.power), r.peak);
   for (uint32_t v : r.ccdf) s += format(" %u", v);
   return s;
@@ -139,7 +119,7 @@ struct Reference {
   uint32_t beats = 0;
   uint64_t first = 0;
   uint64_t last = 0;
-  Results result;
+  StatsResults result;
   std::vector<uint32_t> powers;
 
   void step(Env &env) {
@@ -419,18 +399,6 @@ std::vector<uint32_t> flat_table(double gain) {
   return std::vector<uint32_t>(256, pack(int(std::min(32767L, g)), 0));
 }
 
-// the same table on every branch at data delay 0 and lag 0, in both banks
-void load_flat_luts(Env &env, int c, double gain) {
-  for (int round = 0; round < 2; round++) {
-    for (int b = 0; b < BRANCHES; b++) {
-      auto burst = env.axi_write(lut_word_addr(c, b, 0), flat_table(gain));
-      env.check(burst->bresp == crb::AXI_OKAY, format("LUT write of chain %d branch %d answered %d", c, b, burst->bresp));
-      env.apb_write_ok(chain_addr(c, CRB_CH_DPD_TAP(b)), 0);
-    }
-    swap_luts(env, c);
-  }
-}
-
 }  // namespace
 
 // every results register, STATUS and IRQ_STATUS read with apply clocks t_e + 4, t_e + 5 and t_e + 6
@@ -473,7 +441,7 @@ TestRegistrar stats_load_reads("stats_load_reads", 200000, [](Env &env) {
     env.monitors.clear();
     check_placed(env, start, a);
     env.check(ref->last == a + length, format("window of %u beats ended at a + %llu", length, ull(ref->last - a)));
-    const Results r = read_results(env);
+    const StatsResults r = read_stats_results(env);
     env.check(r == ref->result, format("chain %d: results %s, the stream gives %s", c, describe(r).c_str(),
                                        describe(ref->result).c_str()));
     if (!read) return;
@@ -511,7 +479,7 @@ TestRegistrar stats_ccdf_thresholds("stats_ccdf_thresholds", 200000, [](Env &env
     settle(env);
     wait_window(env, 4000);
     env.monitors.clear();
-    const Results r = read_results(env);
+    const StatsResults r = read_stats_results(env);
     env.check(ref->beats == length && r == ref->result,
               format("chain %d tap %d: results %s, the stream gives %s", c, tap, describe(r).c_str(),
                      describe(ref->result).c_str()));
@@ -618,7 +586,7 @@ TestRegistrar stats_settings_midwindow("stats_settings_midwindow", 300000, [](En
   env.monitors.clear();
   env.check(ref->first == start->apply_clock + 1 && ref->beats == 600,
             format("the first window took %u beats from a + %llu", ref->beats, ull(ref->first - start->apply_clock)));
-  Results r = read_results(env);
+  StatsResults r = read_stats_results(env);
   env.check(r == ref->result && r.samples == 1200 && r.peak == p0 && r.ccdf[0] == 0 && r.ccdf[1] == 1200,
             format("window with its settings rewritten: %s, the old settings give %s", describe(r).c_str(),
                    describe(ref->result).c_str()));
@@ -633,12 +601,12 @@ TestRegistrar stats_settings_midwindow("stats_settings_midwindow", 300000, [](En
   env.run(3000);
   env.check(env.apb_read(stats_addr(sr::STATUS)) == sr::STATUS_BUSY && ref->beats == 0,
             "a DL_ONLY window ran with the downlink off");
-  env.check(read_results(env) == r, "results changed while the DL_ONLY window waited");
+  env.check(read_stats_results(env) == r, "results changed while the DL_ONLY window waited");
   const uint64_t dl_on = env.cycle();
   env.timing.dl_always = true;
   wait_window(env, 4 * SYMBOL);
   env.monitors.clear();
-  r = read_results(env);
+  r = read_stats_results(env);
   env.check(ref->beats == 50 && ref->first > dl_on && r == ref->result && r.samples == 100,
             format("DL_ONLY window: %s, the stream gives %s", describe(r).c_str(), describe(ref->result).c_str()));
   clear_done(env);
@@ -657,7 +625,7 @@ TestRegistrar stats_settings_midwindow("stats_settings_midwindow", 300000, [](En
                                                       : ctrl_word(0, sr::TAP_CFR_IN, false));
     wait_window(env, 2000);
     env.monitors.clear();
-    r = read_results(env);
+    r = read_stats_results(env);
     env.check(!(alternative->result == ref->result), "the two selections give the same results");
     env.check(r == ref->result, format("%s switched in mid-window: %s, the old selection gives %s, the new %s",
                                        round == 0 ? "tap" : "chain", describe(r).c_str(),
@@ -696,7 +664,7 @@ TestRegistrar stats_tap_switch("stats_tap_switch", 300000, [](Env &env) {
       env.monitors.clear();
       env.check(write->apply_clock > start->apply_clock && write->apply_clock < ref->last,
                 "the switch did not land inside the window");
-      const Results r = read_results(env);
+      const StatsResults r = read_stats_results(env);
       env.check(!(alternative->result == ref->result),
                 format("chain %d tap %d and chain %d tap %d give the same results", from.first, from.second, to.first,
                        to.second));
@@ -880,7 +848,7 @@ TestRegistrar prot_limit_edges("prot_limit_edges", 400000, [](Env &env) {
   env.source[c][0].pattern = CarrierSource::Pattern::TONE;
 
   // zero gain: S_out = 0 with S_in above the floor, and R = 0 does not trip
-  load_flat_luts(env, c, 0.0);
+  load_luts(env, c, {flat_table(0.0)}, {});
   env.apb_write_ok(chain_addr(c, CRB_CH_CTRL), 0);
   env.run(2000);
   const uint32_t p_in = constant_power(env, c, sr::TAP_CFR_OUT);
@@ -888,7 +856,7 @@ TestRegistrar prot_limit_edges("prot_limit_edges", 400000, [](Env &env) {
   env.check(!decide(env, c, {both, 6, 0, 0, 0}, p_in, 0, "zero table"), "zero output tripped");
 
   // the same table on all branches at gain 1.99 gives a power gain near 35, above R = 0xFFFF
-  load_flat_luts(env, c, 1.99);
+  load_luts(env, c, {flat_table(1.99)}, {});
   env.run(2000);
   const uint32_t p_out = constant_power(env, c, sr::TAP_DPD_OUT);
   std::printf("prot_limit_edges: input power %u, output power %u, gain %.2f\n", p_in, p_out, double(p_out) / p_in);
