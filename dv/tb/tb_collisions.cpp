@@ -157,22 +157,13 @@ private:
 
 // register port placement
 
-std::shared_ptr<ApbOp> queue(Env &env, bool write, uint16_t addr, uint32_t data = 0) {
-  auto op = std::make_shared<ApbOp>();
-  op->write = write;
-  op->addr = addr;
-  op->wdata = data;
-  env.apb_queue(op);
-  return op;
-}
-
 // an access queued in clock t has its apply clock in t + 2 on an idle port
 std::shared_ptr<ApbOp> place(Env &env, uint64_t clock, bool write, uint16_t addr, uint32_t data = 0) {
   while (!env.apb_idle() && env.cycle() + 2 < clock) env.tick();
   env.check(env.apb_idle() && env.cycle() + 2 <= clock,
             format("no room for an access to %04x with apply clock %llu", addr, ull(clock)));
   while (env.cycle() + 2 < clock) env.tick();
-  return queue(env, write, addr, data);
+  return env.apb_queue(write, addr, data);
 }
 
 void finish_placed(Env &env, const std::shared_ptr<ApbOp> &op, uint64_t clock) {
@@ -322,7 +313,7 @@ void settings_at_unit_start(Env &env, crb::SeqState step, const std::vector<Sett
 
   auto iteration = [&](const Setting *setting, int offset, uint64_t latency) {
     const uint64_t before = env.model().engine().iterations_ended();
-    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
+    auto go = env.apb_queue(true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused");
     if (setting) {
@@ -950,7 +941,7 @@ TestRegistrar start_state_edge("start_state_edge", 100000, [](Env &env) {
   const int c = 0;
   const uint32_t start_word = CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT;
   const uint16_t rejects = engine_reg(CRB_ADAPT_CNT_REJECT(c, 0));
-  auto first = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
+  auto first = env.apb_queue(true, engine_reg(CRB_ADAPT_START), start_word);
   env.wait_until([&] { return first->done; }, 100, "the first START");
   env.check(!first->slverr, "START refused in IDLE");
   const uint64_t latency = end_after(trace, first->apply_clock, 2000) - first->apply_clock;
@@ -961,7 +952,7 @@ TestRegistrar start_state_edge("start_state_edge", 100000, [](Env &env) {
     wait_engine_idle(env);
     env.run(10);
     const uint32_t count = env.apb_read(rejects);
-    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
+    auto go = env.apb_queue(true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused in IDLE");
     const uint64_t end = go->apply_clock + latency;
@@ -1041,7 +1032,7 @@ TestRegistrar engine_end_races("engine_end_races", 100000, [](Env &env) {
   env.apb_write_ok(engine_reg(CRB_ADAPT_IRQ_ENABLE), CRB_ADAPT_IRQ_REJECT);
   env.apb_write_ok(CRB_IRQ_ENABLE, CRB_IRQ_BLOCK(0));
 
-  auto first = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
+  auto first = env.apb_queue(true, engine_reg(CRB_ADAPT_START), start_word);
   env.wait_until([&] { return first->done; }, 100, "the first START");
   const uint64_t latency = end_after(trace, first->apply_clock, 2000) - first->apply_clock;
   wait_engine_idle(env);
@@ -1052,7 +1043,7 @@ TestRegistrar engine_end_races("engine_end_races", 100000, [](Env &env) {
       env.apb_write_ok(counter, 0);
       env.apb_write_ok(counter, 0);
       if (kind == 2) {
-        auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
+        auto go = env.apb_queue(true, engine_reg(CRB_ADAPT_START), start_word);
         env.wait_until([&] { return go->done; }, 100, "START");
         end_after(trace, go->apply_clock, 2000);
         wait_engine_idle(env);
@@ -1060,7 +1051,7 @@ TestRegistrar engine_end_races("engine_end_races", 100000, [](Env &env) {
       env.apb_write_ok(flags, CRB_ADAPT_IRQ_REJECT);
       const uint32_t before = env.apb_read(counter);
 
-      auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
+      auto go = env.apb_queue(true, engine_reg(CRB_ADAPT_START), start_word);
       env.wait_until([&] { return go->done; }, 100, "START");
       env.check(!go->slverr, "START refused in IDLE");
       const uint64_t end = go->apply_clock + latency;
@@ -1163,7 +1154,7 @@ void swap_done_races(Env &env, const std::vector<SwapRace> &cases) {
   // START apply clocks keep the strobe phase of the calibration, so the swap marker keeps its clock
   const uint64_t base = env.cycle() - env.since_reset() + env.timing.first;
   auto phase = [&](uint64_t clock) { return (clock - base) % SYMBOL_CLOCKS; };
-  auto calibration = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
+  auto calibration = env.apb_queue(true, engine_reg(CRB_ADAPT_START), start_word);
   env.wait_until([&] { return calibration->done; }, 100, "the calibration START");
   const uint64_t go0 = calibration->apply_clock;
   const uint64_t ts0 =
@@ -1321,7 +1312,7 @@ TestRegistrar basis_capture_edge("basis_capture_edge", 800000, [](Env &env) {
     const Step &step = steps[n];
     if (n == 3) tap2_before = tap_active(2);
     const uint64_t before = env.model().engine().iterations_ended();
-    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
+    auto go = env.apb_queue(true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused");
     const uint64_t t2 = go->apply_clock + 3 + holdoff;
@@ -1366,7 +1357,7 @@ TestRegistrar check_threshold_edge("check_threshold_edge", 400000, [](Env &env) 
 
   // the check clock of a capture rejected for low power
   env.apb_write_ok(threshold, 0xffffffffu);
-  auto first = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
+  auto first = env.apb_queue(true, engine_reg(CRB_ADAPT_START), start_word);
   env.wait_until([&] { return first->done; }, 100, "the first START");
   const uint64_t check =
       trace.wait_for("the check clock", first->apply_clock, 100000,
@@ -1378,7 +1369,7 @@ TestRegistrar check_threshold_edge("check_threshold_edge", 400000, [](Env &env) 
 
   for (int offset = -1; offset <= 0; offset++) {
     const uint32_t count = env.apb_read(low_power);
-    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
+    auto go = env.apb_queue(true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused");
     const uint64_t at = go->apply_clock + latency;
@@ -1463,7 +1454,7 @@ TestRegistrar capture_own_edge("capture_own_edge", 600000, [](Env &env) {
   uint64_t free_offset = 0, solve_offset = 0;
   for (int round = 0; round < 3; round++) {
     const uint64_t before = env.model().engine().iterations_ended();
-    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
+    auto go = env.apb_queue(true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused");
     const uint64_t a = go->apply_clock;
@@ -1521,7 +1512,7 @@ TestRegistrar capture_setting_edge("capture_setting_edge", 200000, [](Env &env) 
 
   uint32_t counts[2] = {};
   for (int offset = -1; offset <= 0; offset++) {
-    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
+    auto go = env.apb_queue(true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused");
     const uint64_t t2 = go->apply_clock + 3 + holdoff;
@@ -1613,7 +1604,7 @@ TestRegistrar obs_delay_start_edge("obs_delay_start_edge", 200000, [](Env &env) 
     uint64_t length;
   };
   auto capture = [&](bool placed, int offset) {
-    auto go = queue(env, true, engine_reg(CRB_ADAPT_START), start_word);
+    auto go = env.apb_queue(true, engine_reg(CRB_ADAPT_START), start_word);
     env.wait_until([&] { return go->done; }, 100, "START");
     env.check(!go->slverr, "START refused");
     const uint64_t p = go->apply_clock + 4 + holdoff;

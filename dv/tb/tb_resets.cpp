@@ -37,15 +37,6 @@ std::vector<uint32_t> random_words(Env &env, int count) {
   return words;
 }
 
-std::shared_ptr<ApbOp> queue_apb(Env &env, bool write, uint16_t addr, uint32_t data = 0) {
-  auto op = std::make_shared<ApbOp>();
-  op->write = write;
-  op->addr = addr;
-  op->wdata = data;
-  env.apb_queue(op);
-  return op;
-}
-
 std::shared_ptr<AxiBurst> queue_axi(Env &env, bool write, uint32_t addr, int beats, const std::vector<uint32_t> &data = {}) {
   auto burst = std::make_shared<AxiBurst>();
   burst->write = write;
@@ -223,15 +214,15 @@ TestRegistrar chain_reset_ports("chain_reset_ports", 300000, [](Env &env) {
       env.run(uint64_t(env.rng().range(60, 120)));
     }
 
-    auto set = queue_apb(env, true, CRB_CTRL, CRB_CTRL_CHAIN_RESET(c));
+    auto set = env.apb_queue(true, CRB_CTRL, CRB_CTRL_CHAIN_RESET(c));
     env.wait_until([&] { return set->done; }, 100, "the chain reset write");
     const uint64_t a = set->apply_clock;
     const uint32_t in_reset = env.apb_read(chain_reg(c, CRB_CH_STATUS));
     env.check(in_reset & CRB_CH_STATUS_IN_RESET, format("round %d: IN_RESET clear during the chain reset", round));
     env.run(uint64_t(env.rng().range(busy ? 150 : 20, busy ? 300 : 200)));
 
-    auto clear = queue_apb(env, true, CRB_CTRL, 0);
-    auto status = queue_apb(env, false, chain_reg(c, CRB_CH_STATUS));
+    auto clear = env.apb_queue(true, CRB_CTRL, 0);
+    auto status = env.apb_queue(false, chain_reg(c, CRB_CH_STATUS));
     env.wait_until([&] { return clear->apply_clock != 0; }, 2000, "the clearing write");
     const uint64_t b = clear->apply_clock;
 
@@ -363,7 +354,7 @@ TestRegistrar adapt_reset_ports("adapt_reset_ports", 300000, [](Env &env) {
       env.run(uint64_t(env.rng().range(40, 80)));
     }
 
-    auto set = queue_apb(env, true, ENGINE_CTRL, CRB_ADAPT_MODE_SINGLE | CRB_ADAPT_CTRL_RESET);
+    auto set = env.apb_queue(true, ENGINE_CTRL, CRB_ADAPT_MODE_SINGLE | CRB_ADAPT_CTRL_RESET);
     env.wait_until([&] { return set->done; }, 100, "the setting write");
     const uint64_t a = set->apply_clock;
     const uint32_t status = env.apb_read(ENGINE_STATUS);
@@ -378,7 +369,7 @@ TestRegistrar adapt_reset_ports("adapt_reset_ports", 300000, [](Env &env) {
     env.check(env.apb_read(ENGINE_ENABLE) == CRB_ADAPT_ENABLE_CHAIN(c), format("round %d: ENABLE changed", round));
     env.run(uint64_t(env.rng().range(busy ? 120 : 10, busy ? 250 : 100)));
 
-    auto clear = queue_apb(env, true, ENGINE_CTRL, CRB_ADAPT_MODE_SINGLE);
+    auto clear = env.apb_queue(true, ENGINE_CTRL, CRB_ADAPT_MODE_SINGLE);
     env.wait_until([&] { return clear->apply_clock != 0; }, 2000, "the clearing write");
     const uint64_t b = clear->apply_clock;
 
@@ -466,7 +457,7 @@ TestRegistrar reset_capture_ports("reset_capture_ports", 400000, [](Env &env) {
     env.check(env.top().o_obs_chain_sel == last, format("reset %d: switch select not at chain %d", at, last));
 
     auto burst = queue_axi(env, false, CRB_MEM_OBS_CAPTURE_BASE, 64);
-    queue_apb(env, false, ENGINE_IRQ_STATUS);
+    env.apb_queue(false, ENGINE_IRQ_STATUS);
     env.run(uint64_t(at + 2));
     const uint64_t reset_from = env.cycle();
     env.set_reset(true);
@@ -478,7 +469,7 @@ TestRegistrar reset_capture_ports("reset_capture_ports", 400000, [](Env &env) {
     partial += answered > 0 && answered < 64;
 
     // one register read and one capture read with valid in the first clock after the reset
-    auto irq = queue_apb(env, false, CRB_IRQ_STATUS);
+    auto irq = env.apb_queue(false, CRB_IRQ_STATUS);
     auto again = queue_axi(env, false, CRB_MEM_TX_CAPTURE_BASE, 16);
     env.tick();
     env.wait_until([&] { return irq->done && again->done; }, 200, "the accesses after the reset");
@@ -549,7 +540,7 @@ TestRegistrar reset_engine_steps("reset_engine_steps", 900000, [](Env &env) {
     env.set_reset(false);
     const uint64_t t0 = env.cycle();
 
-    auto status = queue_apb(env, false, ENGINE_STATUS);
+    auto status = env.apb_queue(false, ENGINE_STATUS);
     auto shadow = queue_axi(env, false, lut_addr(c, 0, 0), 256);
     env.tick();
     env.axi_wait(shadow);
