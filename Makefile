@@ -127,16 +127,27 @@ tables-check:
 # proofs, each suite writing one "N passed, N failed" line
 FORMAL_SUITES := formal-counter formal-dpd-bank formal-adapt-own formal-axi-mem
 
+# the suites run side by side, at most $(JOBS) at a time, and their own checks share the $(JOBS) cores
+# between them, so that no check is slowed into its 600 s limit on a small machine
 formal:
 	rm -rf $(RESULTS)/formal
 	mkdir -p $(RESULTS)/formal
 	status=0; \
+	suites=$(words $(FORMAL_SUITES)); [ $$suites -le $(JOBS) ] || suites=$(JOBS); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-run-,$(FORMAL_SUITES)) \
+	  FORMAL_JOBS=$$(( ($(JOBS) + suites - 1) / suites )) || status=1; \
 	for suite in $(FORMAL_SUITES); do \
-	  $(MAKE) --no-print-directory $$suite RESULT_FILE=$(abspath $(RESULTS))/formal/$$suite.txt || status=1; \
+	  echo "==== $$suite"; cat $(RESULTS)/formal/$$suite.log; \
 	  [ -s $(RESULTS)/formal/$$suite.txt ] || { echo "$$suite: no result line"; echo "0 passed, 1 failed" > $(RESULTS)/formal/$$suite.txt; status=1; }; \
 	done; \
+	for suite in $(FORMAL_SUITES); do printf '%-18s %-28s %s\n' $$suite "$$(cat $(RESULTS)/formal/$$suite.txt)" "$$(cat $(RESULTS)/formal/$$suite.time)"; done; \
 	cat $(RESULTS)/formal/*.txt | awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } END { printf "formal: %d passed, %d failed\n", p, f; exit (f > 0) }' || status=1; \
 	exit $$status
+
+formal-run-%:
+	TIMEFORMAT="%0R s wall, %0U s user, %0S s system"; \
+	{ time $(MAKE) --no-print-directory $* RESULT_FILE=$(abspath $(RESULTS))/formal/$*.txt > $(RESULTS)/formal/$*.log 2>&1; } \
+	  2> $(RESULTS)/formal/$*.time
 
 # deliberate one-line faults from the mutant table, each run on a copy of the tree
 mutants:

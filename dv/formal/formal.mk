@@ -2,6 +2,9 @@ BUILD ?= build
 
 FORMAL_BUILD = $(BUILD)/formal
 
+# checks run side by side within a suite, every core unless set
+FORMAL_JOBS ?=
+
 .PHONY: formal-counter
 
 # saturating counter at the shipped width, k-induction, with two deliberate mutants that must fail
@@ -13,17 +16,17 @@ formal-counter:
 
 # DPD LUT bank ownership at one and two branches, k-induction, with three deliberate mutants
 formal-dpd-bank:
-	TMPDIR=/tmp python3 dv/formal/run_formal.py --proof dpd_bank --build $(FORMAL_BUILD)/dpd_bank \
+	TMPDIR=/tmp python3 dv/formal/run_formal.py --proof dpd_bank --build $(FORMAL_BUILD)/dpd_bank $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS)) \
 	  $(if $(RESULT_FILE),--result-file $(RESULT_FILE))
 
 .PHONY: formal-adapt-own formal-axi-mem
 
 # engine LUT ownership at two chains with the synthesizer's contract, abc pdr, four mutants
 formal-adapt-own:
-	TMPDIR=/tmp python3 dv/formal/run_formal.py --proof adapt_own --build $(FORMAL_BUILD)/adapt_own \
+	TMPDIR=/tmp python3 dv/formal/run_formal.py --proof adapt_own --build $(FORMAL_BUILD)/adapt_own $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS)) \
 	  $(if $(RESULT_FILE),--result-file $(RESULT_FILE))
 
 # AXI memory port order and fairness with fixed-latency units, abc pdr and a bounded read order
 formal-axi-mem:
-	TMPDIR=/tmp python3 dv/formal/run_formal.py --proof axi_mem --build $(FORMAL_BUILD)/axi_mem \
+	TMPDIR=/tmp python3 dv/formal/run_formal.py --proof axi_mem --build $(FORMAL_BUILD)/axi_mem $(if $(FORMAL_JOBS),--jobs $(FORMAL_JOBS)) \
 	  $(if $(RESULT_FILE),--result-file $(RESULT_FILE))
