@@ -2366,7 +2366,9 @@ Files under 90 % are the clamp functions whose arms end in ``return`` (``crb_dpd
 Continuous integration
 ----------------------
 
-``.ci/run`` installs what is missing (make, g++, ccache, Python with NumPy) and calls the test command of the README with an empty HOME. Every parallel step takes its width from ``nproc``: the compile jobs of each Verilator build, the test groups of ``make test`` (longest first), the runs of a suite, the proofs and their test bugs, and the mutants.
+``.ci/run`` installs what is missing (make, g++, ccache, Python with NumPy) and calls the test command of the README with an empty HOME. Every parallel step takes its width from ``nproc``: the compile jobs of each Verilator build, the test groups of ``make test``, the runs of a suite, the proof suites and their checks, and the mutants.
+
+The test groups start longest first, in the order that the Makefile gives from the group times of a ``make test`` run, and the runs of each top-level list start longest first by the times of dv/tb/test_times.txt, so that ``lead_in_timeout_reset`` (4.2 million clocks) starts with the first runs instead of running alone at the end. A group or a run without a recorded time starts first. The mutant runs keep the order of the lists, because their short tests at the head of a list find most faults. The proof suites of ``make formal`` run side by side, at most ``nproc`` at a time, and divide the cores among their checks, because each check has a wall-clock limit of 600 s that a crowded small machine could exceed.
 
 Each Verilator build writes one C++ file per split (``--output-groups 0``) and compiles only the code that runs every clock at ``-O2``, the constructors and initial code at ``-O0``. ccache is on for every build, with its cache in ``build/ccache`` and paths taken relative to the tree, so the mutant copies reuse every object that their fault does not change. The mutant runner first builds each bench the table needs from an unchanged copy, then starts the top-level rows before the unit rows. A row whose test column names ``suite:test`` runs that test alone, with every seed that its list gives.
 
