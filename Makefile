@@ -64,15 +64,23 @@ include dv/formal/formal.mk
 include dv/coverage/coverage.mk
 include dv/gls/gls.mk
 
-# every suite writes one "N passed, N failed" line into its results file; suites that share a build
-# run one after the other in a group, and at most $(JOBS) groups run at a time, the longest first, so
-# that no run is starved into its wall-clock limit on a small machine
+# every suite writes one "N passed, N failed" line into its results file; the suites of a group run
+# one after the other, and at most $(JOBS) groups run at a time, so that no run is starved into its
+# wall-clock limit on a small machine
 TEST_GROUPS := adapt-target adapt-target-seed2 adapt-target-wiener tb-throughput tb-smoke,stats-smoke \
-  tb-test,stats-test,duc-spectrum tb-test-macros cfr-unit,cfr-target,cfr-bound accum-unit,solver-unit \
+  tb-test stats-test,duc-spectrum tb-test-macros cfr-unit,cfr-target,cfr-bound accum-unit,solver-unit \
   accum-unit-macros,cfr-unit-macros,dpd-unit-macros,solver-unit-macros,ram-unit-macros \
   duc-tables-check,tables-check,model-test,dpd-unit,oc-unit,band-unit
 comma := ,
 TEST_SUITES := $(subst $(comma), ,$(TEST_GROUPS))
+
+# start order, longest first by the group times of a make test run (the .time files of each suite); a
+# group not named here starts first, as if it were the longest
+TEST_ORDER := tb-test accum-unit-macros,cfr-unit-macros,dpd-unit-macros,solver-unit-macros,ram-unit-macros \
+  duc-tables-check,tables-check,model-test,dpd-unit,oc-unit accum-unit,solver-unit tb-smoke,stats-smoke \
+  stats-test,duc-spectrum adapt-target-wiener cfr-unit,cfr-target,cfr-bound adapt-target adapt-target-seed2 \
+  tb-throughput tb-test-macros
+TEST_START := $(filter-out $(TEST_ORDER),$(TEST_GROUPS)) $(filter $(TEST_GROUPS),$(TEST_ORDER))
 
 # the suites that coverage reads get their own data folder
 test-group-%:
@@ -92,7 +100,7 @@ test:
 	mkdir -p $(RESULTS)
 	$(MAKE) --no-print-directory -j$(JOBS) tb-build-reduced tb-build-shipped tb-build-macros > $(RESULTS)/tb-build.log 2>&1 \
 	  || { tail -40 $(RESULTS)/tb-build.log; echo "tb-build: exit status 1" >> $(RESULTS)/tb-build.log; }
-	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-group-,$(TEST_GROUPS))
+	$(MAKE) --no-print-directory -j$(JOBS) $(addprefix test-group-,$(TEST_START))
 	status=0; \
 	for suite in $(TEST_SUITES); do \
 	  echo "==== $$suite"; cat $(RESULTS)/$$suite.log; \
@@ -121,16 +129,27 @@ tables-check:
 # proofs, each suite writing one "N passed, N failed" line
 FORMAL_SUITES := formal-counter formal-dpd-bank formal-adapt-own formal-axi-mem formal-band-split
 
+# the suites run side by side, at most $(JOBS) at a time, and their own checks share the $(JOBS) cores
+# between them, so that no check is slowed into its 600 s limit on a small machine
 formal:
 	rm -rf $(RESULTS)/formal
 	mkdir -p $(RESULTS)/formal
 	status=0; \
+	suites=$(words $(FORMAL_SUITES)); [ $$suites -le $(JOBS) ] || suites=$(JOBS); \
+	$(MAKE) --no-print-directory -k -j$(JOBS) $(addprefix formal-run-,$(FORMAL_SUITES)) \
+	  FORMAL_JOBS=$$(( ($(JOBS) + suites - 1) / suites )) || status=1; \
 	for suite in $(FORMAL_SUITES); do \
-	  $(MAKE) --no-print-directory $$suite RESULT_FILE=$(abspath $(RESULTS))/formal/$$suite.txt || status=1; \
+	  echo "==== $$suite"; cat $(RESULTS)/formal/$$suite.log; \
 	  [ -s $(RESULTS)/formal/$$suite.txt ] || { echo "$$suite: no result line"; echo "0 passed, 1 failed" > $(RESULTS)/formal/$$suite.txt; status=1; }; \
 	done; \
+	for suite in $(FORMAL_SUITES); do printf '%-18s %-28s %s\n' $$suite "$$(cat $(RESULTS)/formal/$$suite.txt)" "$$(cat $(RESULTS)/formal/$$suite.time)"; done; \
 	cat $(RESULTS)/formal/*.txt | awk '/^[0-9]+ passed, [0-9]+ failed/ { p += $$1; f += $$3 } END { printf "formal: %d passed, %d failed\n", p, f; exit (f > 0) }' || status=1; \
 	exit $$status
+
+formal-run-%:
+	TIMEFORMAT="%0R s wall, %0U s user, %0S s system"; \
+	{ time $(MAKE) --no-print-directory $* RESULT_FILE=$(abspath $(RESULTS))/formal/$*.txt > $(RESULTS)/formal/$*.log 2>&1; } \
+	  2> $(RESULTS)/formal/$*.time
 
 # deliberate one-line faults from the mutant table, each run on a copy of the tree
 mutants:

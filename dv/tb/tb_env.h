@@ -1,10 +1,12 @@
 #ifndef TB_ENV_H
 #define TB_ENV_H
 
+#include <array>
 #include <cstdint>
 #include <deque>
 #include <functional>
 #include <memory>
+#include <optional>
 #include <random>
 #include <set>
 #include <stdexcept>
@@ -12,6 +14,7 @@
 #include <vector>
 
 #include "Vcrb_dfe_top.h"
+#include "crb_dfe_regs.h"
 #include "crb_format.h"
 #include "crb_model_rf.h"
 #include "crb_model_top.h"
@@ -39,6 +42,29 @@ constexpr int CARRIERS = TB_CARRIERS;
 constexpr int STAGES = TB_STAGES;
 constexpr int GENERATORS = TB_GENERATORS;
 constexpr int BRANCHES = TB_BRANCHES;
+
+// engine registers
+constexpr uint16_t engine_reg(uint32_t offset) { return uint16_t(CRB_EXT_ADAPT_BASE + offset); }
+constexpr uint16_t ENGINE_CTRL = engine_reg(CRB_ADAPT_CTRL);
+constexpr uint16_t ENGINE_ENABLE = engine_reg(CRB_ADAPT_ENABLE);
+constexpr uint16_t ENGINE_START = engine_reg(CRB_ADAPT_START);
+constexpr uint16_t ENGINE_STATUS = engine_reg(CRB_ADAPT_STATUS);
+constexpr uint16_t ENGINE_IRQ_STATUS = engine_reg(CRB_ADAPT_IRQ_STATUS);
+constexpr uint16_t ENGINE_IRQ_ENABLE = engine_reg(CRB_ADAPT_IRQ_ENABLE);
+constexpr uint16_t ENGINE_HOLDOFF = engine_reg(CRB_ADAPT_HOLDOFF);
+constexpr uint16_t ENGINE_LEAD_IN = engine_reg(CRB_ADAPT_LEAD_IN);
+constexpr uint16_t ENGINE_CLIP = engine_reg(CRB_ADAPT_CLIP);
+constexpr uint16_t ENGINE_TX_POWER_MIN = engine_reg(CRB_ADAPT_TX_POWER_MIN);
+constexpr uint16_t ENGINE_OBS_POWER_MIN = engine_reg(CRB_ADAPT_OBS_POWER_MIN);
+constexpr uint16_t ENGINE_PEAK_MIN = engine_reg(CRB_ADAPT_PEAK_MIN);
+constexpr uint16_t ENGINE_RHO = engine_reg(CRB_ADAPT_RHO);
+constexpr uint16_t ENGINE_SAT_LIMIT = engine_reg(CRB_ADAPT_SAT_LIMIT);
+constexpr uint16_t ENGINE_TIMEOUT = engine_reg(CRB_ADAPT_LEAD_IN_TIMEOUT);
+constexpr uint16_t ENGINE_LAST_RESULT = engine_reg(CRB_ADAPT_LAST_RESULT);
+constexpr uint16_t ENGINE_LAST_CAPTURE = engine_reg(CRB_ADAPT_LAST_CAPTURE);
+constexpr uint16_t ENGINE_LAST_ALIGN = engine_reg(CRB_ADAPT_LAST_ALIGN);
+constexpr uint16_t ENGINE_LAST_ILL = engine_reg(CRB_ADAPT_LAST_ILL);
+constexpr uint16_t ENGINE_LAST_SAT = engine_reg(CRB_ADAPT_LAST_SAT);
 
 class TestFailure : public std::runtime_error {
 public:
@@ -295,8 +321,32 @@ void axi_write_ok(Env &env, uint32_t addr, const std::vector<uint32_t> &data, ui
 std::vector<uint32_t> sinc_pulse_taps(double scale);
 void write_pulses(Env &env, int c, double scale);
 void swap_luts(Env &env, int c);
-void identity_luts(Env &env, uint64_t swap_timeout);
-void adaptation_traffic(Env &env, double amplitude, uint64_t swap_timeout);
+void identity_luts(Env &env, uint64_t swap_timeout, uint32_t swap_wait = CRB_CH_STATUS_SWAP_PENDING);
+
+// symbol period, swap wait and engine settings of the adaptation traffic; an empty setting keeps its
+// reset value
+struct TrafficSetup {
+  uint64_t symbol = 1200;
+  uint32_t swap_wait = CRB_CH_STATUS_SWAP_PENDING;  // chain status bits that must clear after each swap round
+  uint32_t holdoff = 1600;
+  std::optional<uint32_t> lead_in;
+  std::optional<uint32_t> sat_limit;
+  uint32_t irq_enable = 0;  // engine interrupts routed to o_irq
+};
+void adaptation_traffic(Env &env, double amplitude, uint64_t swap_timeout, const TrafficSetup &setup = {});
+void load_luts(Env &env, int c, const std::vector<std::vector<uint32_t>> &tables, const std::vector<uint32_t> &taps);
+
+// statistics window results
+struct StatsResults {
+  uint32_t samples = 0;
+  uint64_t power = 0;
+  uint32_t peak = 0;
+  std::array<uint32_t, crb::stats_reg::THRESHOLDS> ccdf{};
+  bool operator==(const StatsResults &o) const {
+    return samples == o.samples && power == o.power && peak == o.peak && ccdf == o.ccdf;
+  }
+};
+StatsResults read_stats_results(Env &env);
 
 // tests
 using TestFunction = std::function<void(Env &)>;

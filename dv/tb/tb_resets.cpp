@@ -15,17 +15,6 @@ namespace {
 
 using crb::SeqState;
 
-constexpr uint16_t engine_reg(uint32_t offset) { return uint16_t(CRB_EXT_ADAPT_BASE + offset); }
-constexpr uint16_t ENGINE_CTRL = engine_reg(CRB_ADAPT_CTRL);
-constexpr uint16_t ENGINE_ENABLE = engine_reg(CRB_ADAPT_ENABLE);
-constexpr uint16_t ENGINE_START = engine_reg(CRB_ADAPT_START);
-constexpr uint16_t ENGINE_STATUS = engine_reg(CRB_ADAPT_STATUS);
-constexpr uint16_t ENGINE_IRQ_STATUS = engine_reg(CRB_ADAPT_IRQ_STATUS);
-constexpr uint16_t ENGINE_IRQ_ENABLE = engine_reg(CRB_ADAPT_IRQ_ENABLE);
-constexpr uint16_t ENGINE_HOLDOFF = engine_reg(CRB_ADAPT_HOLDOFF);
-constexpr uint16_t ENGINE_PEAK_MIN = engine_reg(CRB_ADAPT_PEAK_MIN);
-constexpr uint16_t ENGINE_LEAD_IN = engine_reg(CRB_ADAPT_LEAD_IN);
-constexpr uint16_t ENGINE_SAT_LIMIT = engine_reg(CRB_ADAPT_SAT_LIMIT);
 constexpr uint16_t COEF_RE0 = uint16_t(CRB_EXT_ADAPT_COEF_BASE + CRB_ADAPT_COEF_RE(0));
 constexpr uint16_t COEF_IM0 = uint16_t(CRB_EXT_ADAPT_COEF_BASE + CRB_ADAPT_COEF_IM(0));
 
@@ -46,15 +35,6 @@ std::vector<uint32_t> random_words(Env &env, int count) {
   std::vector<uint32_t> words(size_t(count), 0);
   for (auto &word : words) word = uint32_t(env.rng().next());
   return words;
-}
-
-std::shared_ptr<ApbOp> queue_apb(Env &env, bool write, uint16_t addr, uint32_t data = 0) {
-  auto op = std::make_shared<ApbOp>();
-  op->write = write;
-  op->addr = addr;
-  op->wdata = data;
-  env.apb_queue(op);
-  return op;
 }
 
 std::shared_ptr<AxiBurst> queue_axi(Env &env, bool write, uint32_t addr, int beats, const std::vector<uint32_t> &data = {}) {
@@ -161,43 +141,11 @@ private:
 // two noise-like carriers per chain, identity tables in both banks, observation on, and the engine's
 // interrupts routed to o_irq
 void busy_block(Env &env) {
-  env.reset();
-  env.timing.strobe_on = true;
-  env.timing.first = env.since_reset() + 30;
-  env.timing.period = SYMBOL;
-  env.obs_on = true;
-  for (int c = 0; c < CHAINS; c++) {
-    for (int k = 0; k < CARRIERS && k < 2; k++) {
-      env.source[c][k].pattern = CarrierSource::Pattern::RANDOM;
-      env.source[c][k].amplitude = 0.25;
-      const double mhz = k == 0 ? -50.01 : 50.01;
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_FREQ(k)), uint32_t(int64_t(std::llround(mhz / 737.28 * 4294967296.0))));
-      env.apb_write_ok(chain_reg(c, CRB_CH_CAR_CTRL(k)), (0x4000u << CRB_CAR_CTRL_GAIN_SHIFT) | CRB_CAR_CTRL_ENABLE);
-    }
-    env.apb_write_ok(chain_reg(c, CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM);
-  }
-  for (int round = 0; round < 2; round++) {
-    for (int c = 0; c < CHAINS; c++) {
-      for (int b = 0; b < BRANCHES; b++) {
-        auto write = env.axi_write(lut_addr(c, b, 0), std::vector<uint32_t>(256, b == 0 ? 0x4000u : 0u), 1, uint8_t(b));
-        env.check(write->bresp == crb::AXI_OKAY, format("identity table write of chain %d refused", c));
-      }
-      env.apb_write_ok(chain_reg(c, CRB_CH_SWAP), CRB_CH_SWAP_REQUEST);
-    }
-    env.wait_until(
-        [&] {
-          for (int c = 0; c < CHAINS; c++)
-            if (chain_status(env, c) & (CRB_CH_STATUS_SWAP_PENDING | CRB_CH_STATUS_PLAN_LOCK)) return false;
-          return true;
-        },
-        4 * SYMBOL, "the identity swaps and the plans");
-  }
-  for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_CTRL), 0);
-  env.apb_write_ok(ENGINE_HOLDOFF, 1600);
-  env.apb_write_ok(ENGINE_PEAK_MIN, 0x1000);
-  env.apb_write_ok(ENGINE_IRQ_ENABLE, CRB_ADAPT_IRQ_DONE | CRB_ADAPT_IRQ_REJECT | CRB_ADAPT_IRQ_ILL |
-                                          CRB_ADAPT_IRQ_CAPTURED);
-  env.apb_write_ok(CRB_IRQ_ENABLE, CRB_IRQ_BLOCK(0));
+  TrafficSetup setup;
+  setup.symbol = SYMBOL;
+  setup.swap_wait = CRB_CH_STATUS_SWAP_PENDING | CRB_CH_STATUS_PLAN_LOCK;
+  setup.irq_enable = CRB_ADAPT_IRQ_DONE | CRB_ADAPT_IRQ_REJECT | CRB_ADAPT_IRQ_ILL | CRB_ADAPT_IRQ_CAPTURED;
+  adaptation_traffic(env, 0.25, 4 * SYMBOL, setup);
 }
 
 // a held capture-only capture of chain c, released again: both buffers known, CAPTURED pending
@@ -266,15 +214,15 @@ TestRegistrar chain_reset_ports("chain_reset_ports", 300000, [](Env &env) {
       env.run(uint64_t(env.rng().range(60, 120)));
     }
 
-    auto set = queue_apb(env, true, CRB_CTRL, CRB_CTRL_CHAIN_RESET(c));
+    auto set = env.apb_queue(true, CRB_CTRL, CRB_CTRL_CHAIN_RESET(c));
     env.wait_until([&] { return set->done; }, 100, "the chain reset write");
     const uint64_t a = set->apply_clock;
     const uint32_t in_reset = env.apb_read(chain_reg(c, CRB_CH_STATUS));
     env.check(in_reset & CRB_CH_STATUS_IN_RESET, format("round %d: IN_RESET clear during the chain reset", round));
     env.run(uint64_t(env.rng().range(busy ? 150 : 20, busy ? 300 : 200)));
 
-    auto clear = queue_apb(env, true, CRB_CTRL, 0);
-    auto status = queue_apb(env, false, chain_reg(c, CRB_CH_STATUS));
+    auto clear = env.apb_queue(true, CRB_CTRL, 0);
+    auto status = env.apb_queue(false, chain_reg(c, CRB_CH_STATUS));
     env.wait_until([&] { return clear->apply_clock != 0; }, 2000, "the clearing write");
     const uint64_t b = clear->apply_clock;
 
@@ -406,7 +354,7 @@ TestRegistrar adapt_reset_ports("adapt_reset_ports", 300000, [](Env &env) {
       env.run(uint64_t(env.rng().range(40, 80)));
     }
 
-    auto set = queue_apb(env, true, ENGINE_CTRL, CRB_ADAPT_MODE_SINGLE | CRB_ADAPT_CTRL_RESET);
+    auto set = env.apb_queue(true, ENGINE_CTRL, CRB_ADAPT_MODE_SINGLE | CRB_ADAPT_CTRL_RESET);
     env.wait_until([&] { return set->done; }, 100, "the setting write");
     const uint64_t a = set->apply_clock;
     const uint32_t status = env.apb_read(ENGINE_STATUS);
@@ -421,7 +369,7 @@ TestRegistrar adapt_reset_ports("adapt_reset_ports", 300000, [](Env &env) {
     env.check(env.apb_read(ENGINE_ENABLE) == CRB_ADAPT_ENABLE_CHAIN(c), format("round %d: ENABLE changed", round));
     env.run(uint64_t(env.rng().range(busy ? 120 : 10, busy ? 250 : 100)));
 
-    auto clear = queue_apb(env, true, ENGINE_CTRL, CRB_ADAPT_MODE_SINGLE);
+    auto clear = env.apb_queue(true, ENGINE_CTRL, CRB_ADAPT_MODE_SINGLE);
     env.wait_until([&] { return clear->apply_clock != 0; }, 2000, "the clearing write");
     const uint64_t b = clear->apply_clock;
 
@@ -509,7 +457,7 @@ TestRegistrar reset_capture_ports("reset_capture_ports", 400000, [](Env &env) {
     env.check(env.top().o_obs_chain_sel == last, format("reset %d: switch select not at chain %d", at, last));
 
     auto burst = queue_axi(env, false, CRB_MEM_OBS_CAPTURE_BASE, 64);
-    queue_apb(env, false, ENGINE_IRQ_STATUS);
+    env.apb_queue(false, ENGINE_IRQ_STATUS);
     env.run(uint64_t(at + 2));
     const uint64_t reset_from = env.cycle();
     env.set_reset(true);
@@ -521,7 +469,7 @@ TestRegistrar reset_capture_ports("reset_capture_ports", 400000, [](Env &env) {
     partial += answered > 0 && answered < 64;
 
     // one register read and one capture read with valid in the first clock after the reset
-    auto irq = queue_apb(env, false, CRB_IRQ_STATUS);
+    auto irq = env.apb_queue(false, CRB_IRQ_STATUS);
     auto again = queue_axi(env, false, CRB_MEM_TX_CAPTURE_BASE, 16);
     env.tick();
     env.wait_until([&] { return irq->done && again->done; }, 200, "the accesses after the reset");
@@ -592,7 +540,7 @@ TestRegistrar reset_engine_steps("reset_engine_steps", 900000, [](Env &env) {
     env.set_reset(false);
     const uint64_t t0 = env.cycle();
 
-    auto status = queue_apb(env, false, ENGINE_STATUS);
+    auto status = env.apb_queue(false, ENGINE_STATUS);
     auto shadow = queue_axi(env, false, lut_addr(c, 0, 0), 256);
     env.tick();
     env.axi_wait(shadow);
