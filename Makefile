@@ -77,7 +77,7 @@ TEST_SUITES := $(subst $(comma), ,$(TEST_GROUPS))
 # start order, longest first by the group times of a make test run (the .time files of each suite); a
 # group not named here starts first, as if it were the longest
 TEST_ORDER := tb-test accum-unit-macros,cfr-unit-macros,dpd-unit-macros,solver-unit-macros,ram-unit-macros \
-  duc-tables-check,tables-check,model-test,dpd-unit,oc-unit accum-unit,solver-unit tb-smoke,stats-smoke \
+  duc-tables-check,tables-check,model-test,dpd-unit,oc-unit,band-unit accum-unit,solver-unit tb-smoke,stats-smoke \
   stats-test,duc-spectrum adapt-target-wiener cfr-unit,cfr-target,cfr-bound adapt-target adapt-target-seed2 \
   tb-throughput tb-test-macros
 TEST_START := $(filter-out $(TEST_ORDER),$(TEST_GROUPS)) $(filter $(TEST_GROUPS),$(TEST_ORDER))

@@ -36,4 +36,4 @@ formal-axi-mem:
 # band splitter halves adding up to the delayed sample at one and two lanes, k-induction, two mutants
 formal-band-split:
 	TMPDIR=/tmp python3 dv/formal/run_formal.py --proof band_split --build $(FORMAL_BUILD)/band_split \
-	  --jobs $(or $(JOBS),2) $(if $(RESULT_FILE),--result-file $(RESULT_FILE))
+	  --jobs $(or $(FORMAL_JOBS),$(JOBS),2) $(if $(RESULT_FILE),--result-file $(RESULT_FILE))
