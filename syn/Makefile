@@ -12,7 +12,7 @@ TOP_TIMING ?= modules
 NUM_CORES ?= 2
 
 # units even where they have one instance, and the only ones timed besides the top
-UNITS ?= crb_timing crb_duc crb_cfr_stage crb_cfr_cancel crb_dpd_actuator crb_out_cond crb_dac_port crb_regs crb_axi_mem \
+UNITS ?= crb_timing crb_duc crb_cfr_stage crb_cfr_cancel crb_band_split crb_dpd_actuator crb_out_cond crb_dac_port crb_regs crb_axi_mem \
   crb_tx_chain crb_adapt_engine crb_capture crb_align crb_corr_accum crb_solver crb_lut_synth crb_adapt_seq \
   crb_regs_adapt crb_stats crb_protect
 
