@@ -1527,6 +1527,28 @@ A unit's slack covers every unit below it. The largest modules without a row of 
 
 Synthesis of the 51 units of the full run took 99.8 minutes of run time in total, the longest being ``crb_duc_carrier`` at 17.5 minutes, and no run used more than 0.6 GB. The 22 timing runs took 45.5 minutes, the longest being the adaptation engine at 14.2 minutes and 7.1 GB, and a chain took 5.8 minutes and 6.6 GB. Elaboration and the split take 16 s and 7 s. With two runs at a time the full run took 74 minutes of wall-clock time on the shared machine, which was loaded by other builds and, for the last hour, by two layout runs. The second run took 13 minutes.
 
+``make synth`` was run again on revision ``b72a64b``, which adds the band splitter in front of the actuator of every chain, the two-band actuator and the branch source and index fields of the registers and the engine's branch table. From this revision ``crb_band_split`` is listed in ``UNITS``, so that the splitter has a timing report and a layout of its own. Its rails (``crb_band_rail``, four per splitter) are units because they are instantiated more than once. The build folder was a copy of a synthesis of the released units, and every unit whose name did not change kept its netlist from that copy. The run synthesized the 33 units with new names, the top included, and timed all 26 timed units again, because the copy held no timing reports. Apart from the top, ten of them contain logic changed by this revision: the splitter and its rail, the actuator with its branch, magnitude and sum units, the chain, the chain registers, the engine (the branch table of ``crb_regs_basis``) and the correlation accumulator (``crb_accum_basis``). Two more (``crb_adapt_seq`` and ``crb_adapt_own``) changed with the style rework before it. The other 20 have the same cells and wires, counted by type, in their elaborated text as at revision ``8db6501``, so their new names most likely come from the renumbering that a change of the sources causes. That comparison is not a proof of equivalence, and ``make equiv`` was not run on this revision.
+
+The table gives the units whose logic changed, with the cells of the released unit for comparison. Units marked * are timed by ``make synth`` only inside their parent. Their rows come from timing each of them alone with the same rules and port budgets (``make -C syn`` with the unit's ``timing.rpt`` target).
+
+==============================  =========  ========  ==============  ========  =======  ========  =======
+unit                            instances  cells     released cells  WC setup  WC hold  BC setup  BC hold
+==============================  =========  ========  ==============  ========  =======  ========  =======
+crb_dfe_top (glue)              1          408       408             1833.3    4.0      1868.4    10.8
+crb_tx_chain                    4          289       181             561.9     2.6      1060.6    -2.3
+crb_band_split                  4          3,371     new             1563.0    21.2     1741.3    21.1
+crb_band_rail *                 16         8,643     new             1124.4    2.6      1532.2    12.1
+crb_dpd_actuator                4          7,988     5,053           1076.9    2.6      1634.9    12.1
+crb_dpd_branch *                48         19,386    16,303          1076.9    -30.0    1634.9    -30.0
+crb_dpd_mag *                   8          12,860    3,959           425.7     56.5     1199.9    36.7
+crb_dpd_sum *                   8          5,264     4,811           1189.8    26.1     1556.1    22.6
+crb_regs_chain *                4          9,750     9,758           811.2     2.6      1374.1    12.1
+crb_adapt_engine                1          4,685     4,442           665.1     2.6      1067.3    1.1
+crb_corr_accum                  1          77,106    77,011          1194.2    2.6      1659.5    1.1
+==============================  =========  ========  ==============  ========  =======  ========  =======
+
+The design now has 7,216,557 standard cells and 337 memory macros over 56 units. Every unit meets setup at both corners. The worst setup slack at WC is +461.8 ps in ``crb_stats``, whose netlist was taken over from the copy, and +561.9 ps in the chain, on a path into the output conditioner. The worst of the new units is the two-band magnitude unit timed alone (+425.7 ps, from a band input at the 0.3 T input budget to a squaring register). Inside the actuator every path through it has at least the actuator's +1076.9 ps. Hold fails on the same 3,765 flip-flop to macro pins per chain as at release (worst -2.3 ps, Known failures) and on the 64 delay line pins of each cancellation unit timed alone. Together with the feedthrough outputs of the engine and the chain, which are unchanged, these are the only failures of ``make synth``. The branch timed alone fails hold by 30.0 ps on the 129 pins of its LUT banks that its access port drives without a register, because the 20 ps input budget is below the 50 ps hold time of the macro. The released branch timed the same way gives the same result, and inside the actuator these paths meet hold. At the top the registered unit outputs reach the unit inputs at 499.6 ps including the glue, against the 813.9 ps budget. The run took 50 minutes of wall-clock time with two runs at a time, the last 25 minutes beside the layout of the splitter. Synthesis took 39.4 minutes in total, the longest being ``crb_duc_carrier`` at 9.9 minutes, and timing took 49.1 minutes, the longest being the chain at 12.1 minutes and 7.4 GB.
+
 Equivalence
 ~~~~~~~~~~~
 
