@@ -1549,6 +1549,17 @@ crb_corr_accum                  1          77,106    77,011          1194.2    2
 
 The design now has 7,216,557 standard cells and 337 memory macros over 56 units. Every unit meets setup at both corners. The worst setup slack at WC is +461.8 ps in ``crb_stats``, whose netlist was taken over from the copy, and +561.9 ps in the chain, on a path into the output conditioner. The worst of the new units is the two-band magnitude unit timed alone (+425.7 ps, from a band input at the 0.3 T input budget to a squaring register). Inside the actuator every path through it has at least the actuator's +1076.9 ps. Hold fails on the same 3,765 flip-flop to macro pins per chain as at release (worst -2.3 ps, Known failures) and on the 64 delay line pins of each cancellation unit timed alone. Together with the feedthrough outputs of the engine and the chain, which are unchanged, these are the only failures of ``make synth``. The branch timed alone fails hold by 30.0 ps on the 129 pins of its LUT banks that its access port drives without a register, because the 20 ps input budget is below the 50 ps hold time of the macro. The released branch timed the same way gives the same result, and inside the actuator these paths meet hold. At the top the registered unit outputs reach the unit inputs at 499.6 ps including the glue, against the 813.9 ps budget. The run took 50 minutes of wall-clock time with two runs at a time, the last 25 minutes beside the layout of the splitter. Synthesis took 39.4 minutes in total, the longest being ``crb_duc_carrier`` at 9.9 minutes, and timing took 49.1 minutes, the longest being the chain at 12.1 minutes and 7.4 GB.
 
+The splitter and its rail were then laid out from these netlists with ``make pnr`` (``PNR_MODULES``), one flow run each with two threads and the per-unit floorplan rule, on the machine shared with another layout run and test builds. Slack is in ps at WC and BC.
+
+================================  ======  ===============  ===========  ==========================  ===  ========  =======  ========  =======  ==========  ===========
+unit                              cells   core area (um2)  utilization  routed                      DRC  WC setup  WC hold  BC setup  BC hold  time (min)  memory (MB)
+================================  ======  ===============  ===========  ==========================  ===  ========  =======  ========  =======  ==========  ===========
+crb_band_rail                     8,716   2,645.5          45.2 %       yes                         0    1071.7    34.6     1504.1    25.4     29.9        3,428
+crb_band_split (with four rails)  37,943  11,992.9         46 %         no, killed in detail route                                             55.9        9,030
+================================  ======  ===============  ===========  ==========================  ===  ========  =======  ========  =======  ==========  ===========
+
+The rail routed with no violation and positive slack at both corners. The splitter completed global route with no overflow, +962.5 ps of setup at WC (from ``i_flush`` to the sample history) and +28.7 ps of hold at BC on global route parasitics. The kernel then killed its detailed route for lack of memory after 56 minutes, halfway through the first iteration with 1,247 violations and 9.0 GB, when the machine, shared with the other layout run and the test builds, had run out of memory. It was not run again, because a second run would not have finished in the time available, so the splitter is not laid out and ``make pnr`` fails for it. Its cell count is that of synthesis, and its utilization is that after global route.
+
 Equivalence
 ~~~~~~~~~~~
 
