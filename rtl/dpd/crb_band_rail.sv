@@ -25,8 +25,9 @@ module crb_band_rail
   diff_t          diff_r       [    BAND_PAIRS];
   product_t       product_r    [    BAND_PAIRS];
   sum_t           leaf         [    LEAF_SLOTS];
+  crb_csa_rows_t  group_rows   [   BAND_GROUPS];
   sum_t           group_r      [   BAND_GROUPS];
-  sum_t           total;
+  crb_csa_rows_t  total_rows;
   sum_t           total_r;
   sum_t           combined;
   crb_real_t      center_r     [1:CENTER_DEPTH];
@@ -35,8 +36,8 @@ module crb_band_rail
   crb_band_real_t band_a_out_r;
   crb_band_real_t band_b_out_r;
 
-  if (BAND_GROUPS > BAND_GROUP) begin : g_tree_check
-    $error("crb_band_rail: the second tree stage sums at most %0d groups", BAND_GROUP);
+  if ((BAND_GROUPS < 2) || (BAND_GROUPS > BAND_GROUP)) begin : g_tree_check
+    $error("crb_band_rail: the second tree stage sums 2 to %0d groups", BAND_GROUP);
   end
 
   // pre-add of each coefficient pair
@@ -66,23 +67,35 @@ module crb_band_rail
     end
   end
 
-  // two tree levels per stage
-  always_ff @(posedge i_clk) begin
-    for (int g = 0; g < BAND_GROUPS; g++) begin
-      group_r[g] <= (leaf[BAND_GROUP*g] + leaf[BAND_GROUP*g+1])
-                  + (leaf[BAND_GROUP*g+2] + leaf[BAND_GROUP*g+3]);
-    end
-  end
-
+  // each group compressed to two rows, then one carry-propagate add
   always_comb begin
-    total = '0;
     for (int g = 0; g < BAND_GROUPS; g++) begin
-      total = total + group_r[g];
+      group_rows[g].sum   = crb_csa_row_t'(leaf[BAND_GROUP*g]);
+      group_rows[g].carry = crb_csa_row_t'(leaf[BAND_GROUP*g+1]);
+      for (int k = 2; k < BAND_GROUP; k++) begin
+        group_rows[g] = csa_compress(group_rows[g].sum, group_rows[g].carry,
+                                     crb_csa_row_t'(leaf[BAND_GROUP*g+k]));
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    total_r <= total;
+    for (int g = 0; g < BAND_GROUPS; g++) begin
+      group_r[g] <= sum_t'(group_rows[g].sum) + sum_t'(group_rows[g].carry);
+    end
+  end
+
+  // group sums compressed the same way
+  always_comb begin
+    total_rows.sum   = crb_csa_row_t'(group_r[0]);
+    total_rows.carry = crb_csa_row_t'(group_r[1]);
+    for (int g = 2; g < BAND_GROUPS; g++) begin
+      total_rows = csa_compress(total_rows.sum, total_rows.carry, crb_csa_row_t'(group_r[g]));
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    total_r <= sum_t'(total_rows.sum) + sum_t'(total_rows.carry);
   end
 
   // positive half, rounded half up

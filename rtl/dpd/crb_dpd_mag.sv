@@ -26,19 +26,16 @@ module crb_dpd_mag
     square_t i;
   } band_square_t;
 
-  crb_iq_t                          band_clamp         [        BANDS];
-  square_t                          square_i_r;
-  square_t                          square_q_r;
-  band_square_t                     band_square_r      [        BANDS];
-  power_t                           power              [INDEX_SOURCES];
-  power_t                           joint_sum;
-  power_t                           joint_carry;
-  power_t                           joint_sum_second;
-  power_t                           joint_carry_second;
-  logic         [       HIGH_W-1:0] power_high         [INDEX_SOURCES];
-  logic         [INDEX_SOURCES-1:0] over_r             [ROOT_STAGES+1];
-  logic         [    ROOT_IN_W-1:0] operand_r          [ROOT_STAGES+1] [INDEX_SOURCES];
-  crb_root_t                        root_r             [ROOT_STAGES+1] [INDEX_SOURCES];
+  crb_iq_t                           band_clamp   [        BANDS];
+  square_t                           square_i_r;
+  square_t                           square_q_r;
+  band_square_t                      band_square_r[        BANDS];
+  power_t                            power        [INDEX_SOURCES];
+  crb_csa_rows_t                     joint_rows;
+  logic          [       HIGH_W-1:0] power_high   [INDEX_SOURCES];
+  logic          [INDEX_SOURCES-1:0] over_r       [ROOT_STAGES+1];
+  logic          [    ROOT_IN_W-1:0] operand_r    [ROOT_STAGES+1] [INDEX_SOURCES];
+  crb_root_t                         root_r       [ROOT_STAGES+1] [INDEX_SOURCES];
 
   // one digit of the exact square root
   function automatic crb_root_t root_step(crb_root_t state, logic [DIGIT_W-1:0] bits);
@@ -92,17 +89,15 @@ module crb_dpd_mag
 
   // joint power, the four band squares compressed to two rows ahead of one carry-propagate add
   always_comb begin
-    joint_sum = power_t'(band_square_r[0].i) ^ power_t'(band_square_r[0].q)
-              ^ power_t'(band_square_r[1].i);
-    joint_carry = ((power_t'(band_square_r[0].i) & power_t'(band_square_r[0].q))
-                | (power_t'(band_square_r[0].i) & power_t'(band_square_r[1].i))
-                | (power_t'(band_square_r[0].q) & power_t'(band_square_r[1].i))) << 1;
-    joint_sum_second = joint_sum ^ joint_carry ^ power_t'(band_square_r[1].q);
-    joint_carry_second = ((joint_sum & joint_carry) | (joint_sum & power_t'(band_square_r[1].q))
-                       | (joint_carry & power_t'(band_square_r[1].q))) << 1;
+    joint_rows = csa_compress(
+      crb_csa_row_t'(band_square_r[0].i),
+      crb_csa_row_t'(band_square_r[0].q),
+      crb_csa_row_t'(band_square_r[1].i)
+    );
+    joint_rows = csa_compress(joint_rows.sum, joint_rows.carry, crb_csa_row_t'(band_square_r[1].q));
   end
 
-  assign power[DPD_INDEX_JOINT] = joint_sum_second + joint_carry_second;
+  assign power[DPD_INDEX_JOINT] = power_t'(joint_rows.sum) + power_t'(joint_rows.carry);
 
   // clamp and root operands
   for (genvar x = 0; x < INDEX_SOURCES; x++) begin : g_operand

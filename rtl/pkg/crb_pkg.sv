@@ -109,6 +109,22 @@ package crb_pkg;
     return source != 2'd3;
   endfunction
 
+  // 3:2 compression of three rows into a sum row and a carry row, at the widest add of one stage;
+  // callers keep the low bits of their own width, which the wider rows do not change
+  localparam int CSA_W = 48;
+
+  typedef logic [CSA_W-1:0] crb_csa_row_t;
+
+  typedef struct packed {
+    crb_csa_row_t carry;
+    crb_csa_row_t sum;
+  } crb_csa_rows_t;
+
+  function automatic crb_csa_rows_t csa_compress(crb_csa_row_t a, crb_csa_row_t b, crb_csa_row_t c);
+    csa_compress.sum   = a ^ b ^ c;
+    csa_compress.carry = ((a & b) | (a & c) | (b & c)) << 1;
+  endfunction
+
   // band split stream: u delayed, and its negative (A) and positive (B) halves with u_A + u_B = u
   localparam int BAND_W = SAMPLE_W + 1;
 
