@@ -118,8 +118,8 @@ PROOFS = {
         "mutants": {
             "mutant_remainder_of_next_sample": (
                 "rtl/dpd/crb_band_rail.sv",
-                "band_a_out_r <= crb_band_real_t'(center_r[CENTER_DEPTH]) - band_b_r;",
-                "band_a_out_r <= crb_band_real_t'(center_r[CENTER_DEPTH-1]) - band_b_r;",
+                "band_a_out_r <= crb_band_real_t'(i_center_split) - band_b_r;",
+                "band_a_out_r <= crb_band_real_t'(i_center_combine) - band_b_r;",
                 "two_prove"),
             "mutant_round_shift_short": (
                 "rtl/dpd/crb_band_rail.sv",

@@ -9,6 +9,10 @@ package crb_band_pkg;
   // rail pipeline: pre-add, multiply, two tree stages, combine, split
   localparam int BAND_RAIL_STAGES = 6;
 
+  // clocks from the sample window to the combine and split stages, which read the centre sample
+  localparam int BAND_COMBINE_DELAY = BAND_RAIL_STAGES - 2;
+  localparam int BAND_SPLIT_DELAY = BAND_RAIL_STAGES - 1;
+
   // arithmetic widths and shifts
   localparam int BAND_DIFF_W = SAMPLE_W + 1;
   localparam int BAND_PRODUCT_W = BAND_DIFF_W + BAND_COEF_W;

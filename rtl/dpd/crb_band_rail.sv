@@ -4,9 +4,10 @@ module crb_band_rail
   import crb_band_pkg::*;
 (
     input  logic           i_clk,
-    input  crb_real_t      i_center,
-    input  crb_real_t      i_plus     [BAND_PAIRS],
-    input  crb_real_t      i_minus    [BAND_PAIRS],
+    input  crb_real_t      i_center_combine,
+    input  crb_real_t      i_center_split,
+    input  crb_real_t      i_plus          [BAND_PAIRS],
+    input  crb_real_t      i_minus         [BAND_PAIRS],
     input  logic           i_out_valid,
     output crb_real_t      o_center,
     output crb_band_real_t o_band_a,
@@ -14,7 +15,6 @@ module crb_band_rail
 );
 
   localparam int LEAF_SLOTS = BAND_GROUPS * BAND_GROUP;
-  localparam int CENTER_DEPTH = BAND_RAIL_STAGES - 1;
 
   typedef logic signed [BAND_DIFF_W-1:0] diff_t;
   typedef logic signed [BAND_PRODUCT_W-1:0] product_t;
@@ -22,15 +22,14 @@ module crb_band_rail
 
   localparam sum_t ROUND_HALF = sum_t'(2 ** (BAND_ROUND_SHIFT - 1));
 
-  diff_t          diff_r       [    BAND_PAIRS];
-  product_t       product_r    [    BAND_PAIRS];
-  sum_t           leaf         [    LEAF_SLOTS];
-  crb_csa_rows_t  group_rows   [   BAND_GROUPS];
-  sum_t           group_r      [   BAND_GROUPS];
+  diff_t          diff_r       [ BAND_PAIRS];
+  product_t       product_r    [ BAND_PAIRS];
+  sum_t           leaf         [ LEAF_SLOTS];
+  crb_csa_rows_t  group_rows   [BAND_GROUPS];
+  sum_t           group_r      [BAND_GROUPS];
   crb_csa_rows_t  total_rows;
   sum_t           total_r;
   sum_t           combined;
-  crb_real_t      center_r     [1:CENTER_DEPTH];
   crb_band_real_t band_b_r;
   crb_real_t      center_out_r;
   crb_band_real_t band_a_out_r;
@@ -99,25 +98,17 @@ module crb_band_rail
   end
 
   // positive half, rounded half up
-  assign combined = (sum_t'(center_r[CENTER_DEPTH-1]) <<< BAND_CENTER_SHIFT) + total_r;
+  assign combined = (sum_t'(i_center_combine) <<< BAND_CENTER_SHIFT) + total_r;
 
   always_ff @(posedge i_clk) begin
     band_b_r <= crb_band_real_t'(combined >>> BAND_ROUND_SHIFT);
   end
 
-  // centre sample beside the sums
-  always_ff @(posedge i_clk) begin
-    center_r[1] <= i_center;
-    for (int s = 2; s <= CENTER_DEPTH; s++) begin
-      center_r[s] <= center_r[s-1];
-    end
-  end
-
   // negative half as the remainder, zero outside valid beats
   always_ff @(posedge i_clk) begin
     if (i_out_valid) begin
-      center_out_r <= center_r[CENTER_DEPTH];
-      band_a_out_r <= crb_band_real_t'(center_r[CENTER_DEPTH]) - band_b_r;
+      center_out_r <= i_center_split;
+      band_a_out_r <= crb_band_real_t'(i_center_split) - band_b_r;
       band_b_out_r <= band_b_r;
     end else begin
       center_out_r <= '0;

@@ -82,7 +82,12 @@ module crb_band_split
     end
   end
 
-  // one filter per lane and output rail
+  if (BAND_SPLIT_DELAY > REACH) begin : g_center_check
+    $error("crb_band_split: the history ends before the centre sample reaches the split stage");
+  end
+
+  // one filter per lane and output rail. The rails take the centre sample from older history beats
+  // instead of delaying it. The two differ only after a flush, whose beats leave as zero.
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     crb_real_t      plus_q   [BAND_PAIRS];
     crb_real_t      minus_q  [BAND_PAIRS];
@@ -104,25 +109,27 @@ module crb_band_split
     end
 
     crb_band_rail u_rail_i (
-        .i_clk      (i_clk),
-        .i_center   (window[CENTER+l].i),
-        .i_plus     (plus_q),
-        .i_minus    (minus_q),
-        .i_out_valid(out_valid),
-        .o_center   (center_i),
-        .o_band_a   (band_a_i),
-        .o_band_b   (band_b_i)
+        .i_clk           (i_clk),
+        .i_center_combine(window[CENTER+l-NUM_LANES*BAND_COMBINE_DELAY].i),
+        .i_center_split  (window[CENTER+l-NUM_LANES*BAND_SPLIT_DELAY].i),
+        .i_plus          (plus_q),
+        .i_minus         (minus_q),
+        .i_out_valid     (out_valid),
+        .o_center        (center_i),
+        .o_band_a        (band_a_i),
+        .o_band_b        (band_b_i)
     );
 
     crb_band_rail u_rail_q (
-        .i_clk      (i_clk),
-        .i_center   (window[CENTER+l].q),
-        .i_plus     (plus_i),
-        .i_minus    (minus_i),
-        .i_out_valid(out_valid),
-        .o_center   (center_q),
-        .o_band_a   (band_a_q),
-        .o_band_b   (band_b_q)
+        .i_clk           (i_clk),
+        .i_center_combine(window[CENTER+l-NUM_LANES*BAND_COMBINE_DELAY].q),
+        .i_center_split  (window[CENTER+l-NUM_LANES*BAND_SPLIT_DELAY].q),
+        .i_plus          (plus_i),
+        .i_minus         (minus_i),
+        .i_out_valid     (out_valid),
+        .o_center        (center_q),
+        .o_band_a        (band_a_q),
+        .o_band_b        (band_b_q)
     );
 
     assign o_sample[l] = '{i: center_i, q: center_q};
