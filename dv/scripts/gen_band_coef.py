@@ -14,6 +14,7 @@ SAMPLE_MAX = (1 << 15) - 1
 SAMPLE_MIN = -(1 << 15)
 CENTER_SHIFT = 15
 ROUND_SHIFT = 16
+ROUND_HALF = 1 << (ROUND_SHIFT - 1)
 
 SAMPLE_RATE = 737.28e6
 GUARD = 34.32e6
@@ -77,7 +78,7 @@ def split_extremes(coef):
     high = None
     for center in (SAMPLE_MIN, SAMPLE_MAX):
         for hilbert in (-pair_sum * (SAMPLE_MAX - SAMPLE_MIN), pair_sum * (SAMPLE_MAX - SAMPLE_MIN)):
-            total = (center << CENTER_SHIFT) + hilbert + (1 << CENTER_SHIFT)
+            total = (center << CENTER_SHIFT) + hilbert + ROUND_HALF
             band_b = total >> ROUND_SHIFT
             band_a = center - band_b
             for value in (band_a, band_b):
@@ -87,7 +88,7 @@ def split_extremes(coef):
 
 
 def total_bound(coef):
-    return (1 << 30) + (1 << CENTER_SHIFT) + sum(coef) * (SAMPLE_MAX - SAMPLE_MIN)
+    return (1 << 30) + ROUND_HALF + sum(coef) * (SAMPLE_MAX - SAMPLE_MIN)
 
 
 def sum_width(coef):

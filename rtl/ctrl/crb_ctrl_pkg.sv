@@ -1,5 +1,7 @@
 package crb_ctrl_pkg;
 
+  import crb_pkg::*;
+
   // register port
   localparam int APB_ADDR_W = 16;
   localparam int APB_DATA_W = 32;
@@ -116,6 +118,34 @@ package crb_ctrl_pkg;
     logic [APB_DATA_W-1:0] mask;
     mask = strb_mask(strb);
     return (current & ~mask) | (wdata & mask);
+  endfunction
+
+  // branch settings in CRB_CH_DPD_TAP, CRB_CH_DPD_TAP_ACTIVE and CRB_ADAPT_TAP
+  localparam int TAP_MEM_DELAY_LSB = 0;
+  localparam int TAP_LAG_LSB = 4;
+  localparam int TAP_SOURCE_LSB = 8;
+  localparam int TAP_INDEX_LSB = 12;
+
+  function automatic logic [APB_DATA_W-1:0] tap_image(input crb_dpd_tap_t tap);
+    logic [APB_DATA_W-1:0] image;
+    image = '0;
+    image[TAP_MEM_DELAY_LSB+:DPD_MEM_DELAY_W] = tap.mem_delay;
+    image[TAP_LAG_LSB+:DPD_LAG_W] = tap.lag;
+    image[TAP_SOURCE_LSB+:DPD_SOURCE_W] = tap.source;
+    image[TAP_INDEX_LSB+:DPD_INDEX_W] = tap.index;
+    return image;
+  endfunction
+
+  // the reserved bits of the image are dropped
+  function automatic crb_dpd_tap_t tap_from_image(input logic [APB_DATA_W-1:0] image);
+    crb_dpd_tap_t tap;
+    logic         unused_reserved;
+    unused_reserved = ^image;
+    tap.mem_delay = image[TAP_MEM_DELAY_LSB+:DPD_MEM_DELAY_W];
+    tap.lag = image[TAP_LAG_LSB+:DPD_LAG_W];
+    tap.source = crb_dpd_source_e'(image[TAP_SOURCE_LSB+:DPD_SOURCE_W]);
+    tap.index = crb_dpd_index_e'(image[TAP_INDEX_LSB+:DPD_INDEX_W]);
+    return tap;
   endfunction
 
   // memory port

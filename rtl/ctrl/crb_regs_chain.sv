@@ -65,22 +65,6 @@ module crb_regs_chain
   localparam logic [CAR_GAIN_W-1:0] CAR_GAIN_UNITY = 16'h4000;
   localparam logic signed [OC_COEF_W-1:0] OC_COEF_UNITY = 16'h4000;
 
-  // branch settings in CRB_CH_DPD_TAP and CRB_CH_DPD_TAP_ACTIVE
-  localparam int TAP_LAG_LSB = 4;
-  localparam int TAP_SOURCE_LSB = 8;
-  localparam int TAP_INDEX_LSB = 12;
-  localparam int TAP_FIELD_W = 2;
-
-  function automatic logic [APB_DATA_W-1:0] tap_image(input crb_dpd_tap_t tap);
-    logic [APB_DATA_W-1:0] image;
-    image = '0;
-    image[DPD_MEM_DELAY_W-1:0] = tap.mem_delay;
-    image[TAP_LAG_LSB+:DPD_LAG_W] = tap.lag;
-    image[TAP_SOURCE_LSB+:TAP_FIELD_W] = tap.source;
-    image[TAP_INDEX_LSB+:TAP_FIELD_W] = tap.index;
-    return image;
-  endfunction
-
   // underflow bits of carriers that exist
   localparam logic [CHAIN_IRQ_W-1:0] IRQ_IMPLEMENTED = {
     {(CHAIN_IRQ_W - IRQ_DAC_DROP) {1'b1}}, IRQ_DAC_DROP'((1 << NUM_CARRIERS) - 1)
@@ -132,7 +116,7 @@ module crb_regs_chain
   logic            [   CHAIN_IRQ_W-1:0] w1c_mask;
   logic            [  CFR_WINDOW_W-1:0] window_new;
   logic            [     DPD_LAG_W-1:0] lag_new;
-  logic            [   TAP_FIELD_W-1:0] source_new;
+  logic            [  DPD_SOURCE_W-1:0] source_new;
   logic            [OC_RAMP_LOG2_W-1:0] ramp_new;
   logic                                 action;
   logic            [   CHAIN_IRQ_W-1:0] irq_enable_new;
@@ -321,7 +305,7 @@ module crb_regs_chain
       lag_new = i_cmd.wdata[TAP_LAG_LSB+:DPD_LAG_W];
       ramp_new = i_cmd.wdata[OC_RAMP_LOG2_W-1:0];
     end
-    if (i_cmd.strb[1]) source_new = i_cmd.wdata[TAP_SOURCE_LSB+:TAP_FIELD_W];
+    if (i_cmd.strb[1]) source_new = i_cmd.wdata[TAP_SOURCE_LSB+:DPD_SOURCE_W];
 
     plan_reg = (kind == REG_PLAN_ARM) || (kind == REG_CAR_CTRL) || (kind == REG_CAR_FREQ)
              || (kind == REG_CAR_PHASE) || (kind == REG_CFR_THRESH);
@@ -431,10 +415,7 @@ module crb_regs_chain
         REG_DPD_TAP: begin
           for (int b = 0; b < NUM_BRANCHES; b++) begin
             if (32'(index) == b) begin
-              dpd_tap_r[b].mem_delay <= dpd_tap_new[b][DPD_MEM_DELAY_W-1:0];
-              dpd_tap_r[b].lag <= dpd_tap_new[b][TAP_LAG_LSB+:DPD_LAG_W];
-              dpd_tap_r[b].source <= crb_dpd_source_e'(dpd_tap_new[b][TAP_SOURCE_LSB+:TAP_FIELD_W]);
-              dpd_tap_r[b].index <= crb_dpd_index_e'(dpd_tap_new[b][TAP_INDEX_LSB+:TAP_FIELD_W]);
+              dpd_tap_r[b] <= tap_from_image(dpd_tap_new[b]);
             end
           end
         end

@@ -367,7 +367,8 @@ module crb_dpd_actuator
     else $error("crb_dpd_actuator: branch %0d lag out of range", b);
 
     a_source_range :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) swap_r |-> dpd_source_valid(i_tap[b].source))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      swap_r |-> dpd_source_valid(i_tap[b].source))
     else $error("crb_dpd_actuator: branch %0d signal source 3", b);
   end
 

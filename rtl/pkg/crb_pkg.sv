@@ -81,13 +81,19 @@ package crb_pkg;
   localparam int DPD_LAG_MAX = 2;
 
   // signal and index sources of a branch, u being the actuator input and u_A, u_B its two bands
-  typedef enum logic [1:0] {
+  localparam int DPD_SOURCE_W = 2;
+  localparam int DPD_INDEX_W = 2;
+
+  typedef enum logic [DPD_SOURCE_W-1:0] {
     DPD_SOURCE_U = 2'd0,
     DPD_SOURCE_A = 2'd1,
     DPD_SOURCE_B = 2'd2
   } crb_dpd_source_e;
 
-  typedef enum logic [1:0] {
+  // the one source code the register blocks refuse
+  localparam logic [DPD_SOURCE_W-1:0] DPD_SOURCE_REFUSED = 2'd3;
+
+  typedef enum logic [DPD_INDEX_W-1:0] {
     DPD_INDEX_U     = 2'd0,
     DPD_INDEX_A     = 2'd1,
     DPD_INDEX_B     = 2'd2,
@@ -105,8 +111,8 @@ package crb_pkg;
     return (lag >= DPD_LAG_W'(DPD_LAG_MIN)) && (lag <= DPD_LAG_W'(DPD_LAG_MAX));
   endfunction
 
-  function automatic logic dpd_source_valid(logic [1:0] source);
-    return source != 2'd3;
+  function automatic logic dpd_source_valid(logic [DPD_SOURCE_W-1:0] source);
+    return source != DPD_SOURCE_REFUSED;
   endfunction
 
   // 3:2 compression of three rows into a sum row and a carry row, at the widest add of one stage;

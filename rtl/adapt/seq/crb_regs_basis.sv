@@ -22,10 +22,6 @@ module crb_regs_basis
 
   localparam int INDEX_W = 5;
   localparam int GMP_BRANCHES = 4;
-  localparam int TAP_LAG_LSB = 4;
-  localparam int TAP_SOURCE_LSB = 8;
-  localparam int TAP_INDEX_LSB = 12;
-  localparam int TAP_FIELD_W = 2;
 
   typedef enum logic [1:0] {
     BREG_NONE,
@@ -49,20 +45,20 @@ module crb_regs_basis
     return entry;
   endfunction
 
-  crb_basis_t     [  BASIS_MAX-1:0] basis_r;
-  crb_dpd_tap_t                     tap_r      [NUM_BRANCHES];
-  crb_reg_rsp_t                     rsp_r;
+  crb_basis_t     [   BASIS_MAX-1:0] basis_r;
+  crb_dpd_tap_t                      tap_r      [NUM_BRANCHES];
+  crb_reg_rsp_t                      rsp_r;
 
-  crb_basis_reg_t                   kind;
-  logic           [    INDEX_W-1:0] index;
-  logic                             imag;
-  logic           [ APB_DATA_W-1:0] current;
-  logic           [   BRANCH_W-1:0] branch_new;
-  logic           [  DPD_LAG_W-1:0] lag_new;
-  logic           [TAP_FIELD_W-1:0] source_new;
-  logic                             refused;
-  logic                             access_err;
-  logic                             write_en;
+  crb_basis_reg_t                    kind;
+  logic           [     INDEX_W-1:0] index;
+  logic                              imag;
+  logic           [  APB_DATA_W-1:0] current;
+  logic           [    BRANCH_W-1:0] branch_new;
+  logic           [   DPD_LAG_W-1:0] lag_new;
+  logic           [DPD_SOURCE_W-1:0] source_new;
+  logic                              refused;
+  logic                              access_err;
+  logic                              write_en;
 
   // address decode
   always_comb begin
@@ -96,10 +92,7 @@ module crb_regs_basis
       BREG_TAP: begin
         for (int b = 0; b < NUM_BRANCHES; b++) begin
           if (32'(index) == b) begin
-            current[DPD_MEM_DELAY_W-1:0] = tap_r[b].mem_delay;
-            current[TAP_LAG_LSB+:DPD_LAG_W] = tap_r[b].lag;
-            current[TAP_SOURCE_LSB+:TAP_FIELD_W] = tap_r[b].source;
-            current[TAP_INDEX_LSB+:TAP_FIELD_W] = tap_r[b].index;
+            current = tap_image(tap_r[b]);
           end
         end
       end
@@ -117,12 +110,12 @@ module crb_regs_basis
     // range checks on the merged fields, the branch source in byte lane 1 and the others in lane 0
     branch_new = current[BRANCH_W-1:0];
     lag_new = current[TAP_LAG_LSB+:DPD_LAG_W];
-    source_new = current[TAP_SOURCE_LSB+:TAP_FIELD_W];
+    source_new = current[TAP_SOURCE_LSB+:DPD_SOURCE_W];
     if (i_cmd.strb[0]) begin
       branch_new = i_cmd.wdata[BRANCH_W-1:0];
       lag_new = i_cmd.wdata[TAP_LAG_LSB+:DPD_LAG_W];
     end
-    if (i_cmd.strb[1]) source_new = i_cmd.wdata[TAP_SOURCE_LSB+:TAP_FIELD_W];
+    if (i_cmd.strb[1]) source_new = i_cmd.wdata[TAP_SOURCE_LSB+:DPD_SOURCE_W];
     case (kind)
       BREG_BASIS: refused = 32'(branch_new) >= NUM_BRANCHES;
       BREG_TAP: refused = !dpd_lag_in_range(lag_new) || !dpd_source_valid(source_new);
@@ -166,14 +159,7 @@ module crb_regs_basis
       end
       for (int b = 0; b < NUM_BRANCHES; b++) begin
         if ((kind == BREG_TAP) && (32'(index) == b)) begin
-          if (i_cmd.strb[0]) begin
-            tap_r[b].mem_delay <= i_cmd.wdata[DPD_MEM_DELAY_W-1:0];
-            tap_r[b].lag       <= lag_new;
-          end
-          if (i_cmd.strb[1]) begin
-            tap_r[b].source <= crb_dpd_source_e'(source_new);
-            tap_r[b].index  <= crb_dpd_index_e'(i_cmd.wdata[TAP_INDEX_LSB+:TAP_FIELD_W]);
-          end
+          tap_r[b] <= tap_from_image(apply_write(tap_image(tap_r[b]), i_cmd.wdata, i_cmd.strb));
         end
       end
     end
