@@ -89,7 +89,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | the reduced top's synthesized netlist (2,709,095 cells, 73 macros, synthesized before the last RTL changes, which the verification chapter names) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
 | the reduced top's netlist from X in Icarus through reset, then APB reads, an AXI read and carrier beats | every control output known after reset | every control output known and every answer as specified, in three runs of 0.70 to 0.87 million cells, because the whole netlist needs about 25 GB to compile; the second chain is in no run | `make gls-top-x` |
 | setup slack before placement, whole shipped design, slow corner | positive | at least 461.8 ps in every unit; 7,207,954 cells and 337 macros over 56 units, revision `93450a0` with the band splitter and the two-band actuator (the units with new names synthesized, the others taken over from the released units; the verification chapter gives the two runs) | `make synth` |
-| units whose RTL text changed after synthesis, against the synthesized units of revision `ea60c42` | every changed unit proved equivalent | 54 units: 34 unchanged, the other 20 (the top included) proved equivalent, none failed; the alignment unit's radicand and 27 nets of the solver's complex MAC are left out of the matching, and every port is proved | `make equiv` |
+| style changes outside the two-band units (upconverter saturation in one function, named enumeration and pipeline widths), against the synthesized units of revision `ea60c42` | every changed unit proved equivalent | 54 units: 28 unchanged, the other 26 (the top included) proved equivalent, none failed, on revision `66e60f2`; the alignment unit's radicand and 27 nets of the solver's complex MAC are left out of the matching, and every port is proved. The synthesis figures above were then taken on the current RTL, so no unit depends on this proof for its figures | `make equiv` |
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis; after layout every such path closes: +13.5 ps into the pulse memory (`crb_cfr_pulse_gen`), +23.8 ps into the pulse software copy (`crb_cfr_mem_port`) and +5.9 ps into the delay line (one of the three `crb_cfr_cancel` variants) | `make synth`, `make pnr` |
 | layout of every unit of at most 60,000 cells with the units below it (37 units; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC | every unit in scope routed, no violation, positive slack | last run, in two parts (revisions `babb317` and `6b22115`, the same unit netlists by name): 18 of 37 routed with no router violation and positive slack at both corners, among them the pulse generator and a CFR cancellation unit with their memory macros; `crb_regs_adapt` routed but missed setup by 16.7 ps at WC; none of the eight largest finished detailed routing (part A; not run in part B for their 7 to 9.3 GB and hours of detailed route), three units were ended for memory in detailed route, and the rest were stopped at or before the deadline or not started; the 13 larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
 
