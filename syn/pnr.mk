@@ -62,11 +62,11 @@ $(PNR_BUILD)/%/status.txt: $(BUILD)/%/netlist.v $$(foreach unit,$$(HIER_BELOW_$$
 	fi; \
 	if [ $$limit -lt 60 ]; then echo "$*: not started, $$limit s left before $(PNR_DEADLINE)"; exit 1; fi; \
 	rm -rf $(PNR_BUILD)/$* && mkdir -p $(PNR_BUILD)/$* && cd $(PNR_BUILD)/$* && \
-	netlists="$(filter %.v,$^)" && \
+	netlists="$(abspath $(filter %.v,$^))" && \
 	if [ -n "$(PNR_REMOVE_$*)" ]; then \
 	  CUT_LIBS="$$($(PNR_FLOW) DESIGN_NAME=$* print-LIB_FILES | sed -n 's/^LIB_FILES: //p')" \
 	  CUT_NETLISTS="$$netlists" CUT_TOP=$* CUT_MODULES="$(PNR_REMOVE_$*)" CUT_CLOCK=i_clk CUT_OUT=cut.v \
-	  yosys -q -l cut.log -c $(SYN_DIR)/pnr_cut.tcl > /dev/null && netlists=$(PNR_BUILD)/$*/cut.v; \
+	  yosys -q -l cut.log -c $(SYN_DIR)/pnr_cut.tcl > /dev/null && netlists=$(abspath $(PNR_BUILD))/$*/cut.v; \
 	fi && \
 	ulimit -v $(PNR_MEMORY_KB) && \
 	{ $(TIME) flow_time.txt timeout $$limit $(PNR_FLOW) DESIGN_NAME=$* \
@@ -78,7 +78,7 @@ $(PNR_BUILD)/%/status.txt: $(BUILD)/%/netlist.v $$(foreach unit,$$(HIER_BELOW_$$
 $(PNR_BUILD)/%/pnr.rpt: $(PNR_BUILD)/%/status.txt $(SYN_DIR)/pnr_report.tcl
 	rm -f $@ $@.tmp
 	cd $(PNR_BUILD)/$* && ulimit -v $(PNR_MEMORY_KB) && \
-	  { $(PNR_FLOW) DESIGN_NAME=$* PNR_REPORT=$@.tmp RUN_SCRIPT=$(SYN_DIR)/pnr_report.tcl \
+	  { $(PNR_FLOW) DESIGN_NAME=$* PNR_REPORT=$(abspath $@).tmp RUN_SCRIPT=$(SYN_DIR)/pnr_report.tcl \
 	    RUN_LOG_NAME_STEM=7_pnr_report run > report.log 2>&1 || true; }
 	touch $@.tmp
 	mv $@.tmp $@
