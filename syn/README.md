@@ -106,7 +106,7 @@ Every unit is run from the same `pnr_config.mk` and `pnr.sdc`. The config includ
 | --- | --- | --- |
 | `CORE_AREA`, `DIE_AREA` | per unit, as under Floorplan | `CORE_UTILIZATION` is left empty, because the flow takes one floorplan method only |
 | `PLACE_DENSITY` | 0.62 | above the cell density of every unit after timing repair |
-| `GPL_TIMING_DRIVEN` | 1 | the long counter and register paths of `crb_stats` and `crb_regs_adapt` missed setup after placement in sparse cores, and timing-driven placement keeps such paths short |
+| `GPL_TIMING_DRIVEN` | 1 | in the sparse cores of the earlier rule the counters of `crb_stats` missed setup after clock tree synthesis and `crb_regs_adapt` after routing, and timing-driven placement keeps such paths short |
 | `GPL_ROUTABILITY_DRIVEN` | 1 | at 45 to 50 % the lower metal layers of ASAP7 can congest, and routability-driven placement spreads the congested bins before global route |
 | `PLACE_PINS_ARGS` | not set (two tracks) | pins one track apart left a metal spacing violation between two neighbouring M4 pins at the core edge of `crb_timing`, which two-track spacing avoids, so the core is sized for the pins instead |
 | `HOLD_SLACK_MARGIN` | 25 ps | hold is repaired against estimated parasitics, and after detailed routing the BC hold slack of input to macro pin paths fell by up to 11 ps (10 ps before) |
@@ -131,11 +131,11 @@ After finishing, `pnr_report.tcl` loads the final database, reads the extracted 
 | `PNR_MODULES` | modules or units run by this invocation, a subset of the scope (default every unit in scope); the summary still covers the whole scope |
 | `PNR_BUILD` | layout folder (default `$(BUILD)/pnr`), one folder per unit |
 | `PNR_TIME_LIMIT` | wall-clock limit of one unit's flow run in seconds (14400); a stopped run is listed with the last stage it completed |
-| `PNR_DEADLINE` | a time of day (as `date -d` reads it) by which every run is stopped; each run's limit is shortened to the time left, and a run is not started with less than a minute left |
+| `PNR_DEADLINE` | a time (as `date -d` reads it) by which every run is stopped; each run's limit is shortened to the time left, and a run is not started with less than a minute left; `date -d` reads a bare time of day as today, so a deadline after midnight needs its date (`2026-12-22 01:40`) |
 | `PNR_MEMORY_KB` | address-space limit per flow run |
 | `PNR_UTILIZATION`, `PNR_MACRO_CHANNEL` | standard cell utilization (45 %) and macro channel (5 um) of the floorplan rule |
 
-A finished unit is not run again while its inputs are unchanged, and a failed or stopped one is not either. Remove the unit's folder in `PNR_BUILD` to repeat its run. The flow's own rules must run one after the other, so the flow is started without the jobserver of the outer make, and `make -j2 pnr` runs two units at a time, each with `NUM_CORES` threads. Two of the largest units in scope together exceed the memory of this machine, so those are run one at a time (`PNR_MODULES`).
+A finished unit is not run again while its inputs are unchanged, and a failed or stopped one is not either. Remove the unit's folder in `PNR_BUILD` to repeat its run. The flow's own rules must run one after the other, so the flow is started without the jobserver of the outer make, and `make -j2 pnr` runs two units at a time, each with `NUM_CORES` threads. The detailed routes of the largest units in scope still took 5.3 to 6.7 GB each before they were stopped, so no more than two of them fit beside other builds on this machine.
 
 | file in `PNR_BUILD` | content |
 | --- | --- |
@@ -151,7 +151,58 @@ A finished unit is not run again while its inputs are unchanged, and a failed or
 
 ### Layout results
 
-The last run was made in two parts with the rules of `make pnr`, on unit netlists from `make synth` whose units in scope carry the same names, derived from their elaborated text, as those of the released RTL. Part A ran on revision `babb317` (the RTL of `90c21f1`), part B on revision `6b22115` with the settings above. Part B ran the units that part A had not routed, except the eight largest, each of which had needed 7 to 9.3 GB and more than two hours without finishing its detailed route in part A. Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair and without fill and tap cells, for routed units, and the synthesis count otherwise. Run time is the wall-clock time of one flow run with two threads, and peak memory is that of its largest step. The machine has 8 cores and 23 GB. In both parts it was shared with test builds, `.ci/run` and, in part A, a gate-level build of the reduced top, at load averages of 12 to 30.
+The last run laid out the units in scope on revision `3ef5aa1`, the first with the floorplan rule above, from unit netlists that `make pnr` synthesized on the same revision (54 units, all synthesized again, because the build folder was new). Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair and without fill and tap cells, for routed units, and the synthesis count otherwise. Core area and utilization are those of the routed layout, or those of the floorplan rule for units that were not routed (utilization then counts the synthesis cell area and the macros). Run time is the wall-clock time of one flow run with two threads. Peak memory is that of the largest step for routed units, and the largest resident size that a memory guard polling every 20 s saw for the runs stopped by hand.
+
+The four largest units started at 23:31, one run each with two threads, with a deadline of 01:40. The machine has 8 cores and 23 GB, and other builds kept its load average at 26 to 32 from 00:00 to 01:05, so each flow run got about a third of a core. All four placed at 48 to 49 % and met setup after clock tree synthesis and after global route, but at 00:54 none could have finished by the deadline at that rate, so they were stopped by hand, and the time left went to the units that had routed under the earlier rule, smallest first, then to the next smallest, up to four runs at a time. A guard held (SIGSTOP) the youngest runs when free memory fell under 3 GB, which other builds caused from 01:02 to 01:09, and resumed them above 3.5 GB. No run was ended for memory.
+
+| unit | cells | macros | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) | peak memory (MB) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| crb_regs | 53,356 | 0 | 17,561.4 | 43.3 % | stopped by hand at 00:54 in global route, after its timing repair. No setup violation after clock tree synthesis or global route |  |  |  |  |  | 83.3 | 1,694 |
+| crb_stats | 44,107 | 0 | 13,692.4 | 44.4 % | stopped by hand at 00:54 at the end of global route. Setup WC on the saturation counters repaired from a total of -29,590 ps to +5.5 ps after clock tree synthesis and from -28,310 ps to +0.045 ps after global route |  |  |  |  |  | 83.3 | 1,346 |
+| crb_cfr_peak_detect | 35,178 | 0 | 11,552.0 | 44.9 % | stopped by hand at 00:54 in detailed route (0th iteration 10 % done, no violation). No setup violation after global route |  |  |  |  |  | 83.3 | 5,312 |
+| crb_protect_chain | 23,310 | 0 | 6,862.9 | 44.7 % | stopped by hand at 00:54 in detailed route (4,300 violations after the 0th iteration, the first 20 % done). No setup violation after global route |  |  |  |  |  | 83.3 | 6,721 |
+| crb_capture | 19,411 | 16 | 123,586.9 | 45.8 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_solver_newton | 17,204 | 0 | 5,168.3 | 44.8 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_dpd_branch | 16,303 | 4 | 8,221.1 | 42.1 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_align_corr_lane | 16,252 | 0 | 4,497.7 | 44.6 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_cfr_pulse_gen | 16,024 | 1 | 5,312.0 | 43.6 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_oc_farrow | 15,482 | 0 | 4,297.4 | 44.6 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_align_farrow | 15,072 | 0 | 4,234.3 | 44.6 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_regs_adapt | 14,161 | 0 | 4,588.4 | 43.8 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_regs_chain | 12,988 | 0 | 4,255.0 | 43.4 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_oc_correct | 11,402 | 0 | 3,117.4 | 44.6 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_accum_lane | 8,820 | 0 | 2,431.5 | 44.5 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_cfr_cancel (8a8e5ae575), without its pulse generators | 7,561 | 1 | 7,289.7 | 20.9 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_cfr_cancel (8c4e0de73d), without its pulse generators | 7,561 | 1 | 7,289.7 | 20.9 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_cfr_cancel (a3e2128bfe), without its pulse generators | 7,561 | 1 | 7,289.7 | 20.9 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_stats_power | 7,187 | 0 | 1,975.9 | 44.5 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_accum_basis_value | 6,867 | 0 | 1,907.9 | 39.4 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_solver_fmul | 5,922 | 0 | 1,737.9 | 44.5 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_solver_umul | 5,438 | 0 | 1,564.6 | 45.2 % | yes | 0 | 520.9 | 65.6 | 1,235.0 | 33.0 | 9.1 | 2,192 |
+| crb_duc_sincos | 4,800 | 0 | 1,334.5 | 44.4 % | yes | 0 | 1,137.2 | 42.9 | 1,504.4 | 31.4 | 12.9 | 2,138 |
+| crb_dpd_sum | 5,715 | 0 | 1,922.6 | 46.8 % | yes | 0 | 1,113.7 | 43.3 | 1,515.0 | 31.3 | 11.3 | 2,479 |
+| crb_dpd_mag | 3,887 | 0 | 1,077.9 | 45.4 % | yes | 0 | 408.5 | 64.6 | 1,191.7 | 32.0 | 10.0 | 1,896 |
+| crb_adapt_seq | 3,705 | 0 | 9,349.0 | 5.7 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_axi_mem | 3,561 | 0 | 1,088.6 | 42.8 % | yes | 0 | 1,299.3 | 31.6 | 1,587.6 | 28.2 | 11.0 | 3,289 |
+| crb_lut_synth_step | 3,200 | 0 | 856.6 | 45.5 % | yes | 0 | 644.4 | 34.1 | 1,312.9 | 24.2 | 8.6 | 3,382 |
+| crb_solver_fadd | 2,042 | 0 | 625.1 | 46.1 % | yes | 0 | 910.0 | 38.7 | 1,412.1 | 28.7 | 7.8 | 1,666 |
+| crb_solver_fix2sf | 1,253 | 0 | 412.2 | 46.6 % | yes | 0 | 1,201.6 | 35.2 | 1,572.1 | 28.1 | 8.4 | 3,242 |
+| crb_lut_synth_conv | 745 | 0 | 215.7 | 46.5 % | yes | 0 | 1,276.6 | 32.2 | 1,607.8 | 26.4 | 11.6 | 1,209 |
+| crb_ram_1rw (96403cb379) | 505 | 8 | 55,368.7 | 49.0 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_cfr_mem_port | 587 | 1 | 2,667.8 | 16.9 % | yes | 0 | 1,637.0 | 36.6 | 1,774.6 | 20.1 | 13.3 | 1,296 |
+| crb_dac_port | 417 | 0 | 126.1 | 44.1 % | yes | 0 | 1,516.4 | 89.5 | 1,710.7 | 54.1 | 10.2 | 1,143 |
+| crb_adapt_own | 410 | 0 | 114.3 | 46.4 % | yes | 0 | 984.4 | 58.9 | 1,036.4 | 39.4 | 10.1 | 1,116 |
+| crb_sat_counter | 223 | 0 | 67.4 | 46.8 % | yes | 0 | 1,452.5 | 56.8 | 1,682.6 | 41.0 | 7.7 | 1,088 |
+| crb_timing | 41 | 0 | 12.7 | 48.9 % | yes | 0 | 1,755.1 | 41.7 | 1,830.1 | 31.1 | 7.4 | 941 |
+
+Of the 37 units in scope, 14 were routed with no router violation, no unrouted net and positive setup and hold slack at both corners, the four largest were stopped by hand, and the other 19 were not started, among them every unit with macros but `crb_cfr_mem_port`. `make pnr` therefore fails. The 11 units run again that had routed clean in the 15 % run below all routed clean, in 7.4 to 13.3 minutes against 9.0 to 98.8, although part of that gain comes from a nearly idle machine after 01:05. The 14 routed units ended at 42.8 to 48.9 % utilization, except `crb_cfr_mem_port` (16.9 %), whose core follows its 42 um macro. Hold at BC into the pulse software copy macro of `crb_cfr_mem_port` (request register to chip enable pin) closes at +20.1 ps.
+
+The rule gives the units without macros cores of 2.5 to 3.0 times less area than 15 % utilization would (17,561 um2 for `crb_regs`, 6,863 um2 for `crb_protect_chain`), except `crb_adapt_seq`, whose 3,223 pins make its core 2.6 times larger. Global placement of the four largest reached 48 to 49 % with timing- and routability-driven placement, and their global routes had no overflow. Setup after clock tree synthesis improved where the earlier rule failed: the counters of `crb_stats`, which were left at -319 ps in the earlier run, were repaired to +5.5 ps after clock tree synthesis and to +0.045 ps after global route. That margin is too small to expect positive setup at WC after detailed routing, and the paths end at the 32-bit saturation counters (`g_chain[*].g_carrier[*].g_sat[*].u_counter/count_r`). Memory of detailed routing fell less than the core area. `crb_protect_chain` took 6.3 GB in its 0th iteration (9.3 GB at 80 % of it in the earlier run) and `crb_cfr_peak_detect` 5.3 GB at 10 % of it, so two detailed routes of the largest units still need 12 GB or more together.
+
+
+#### Run at 15 % utilization
+
+The run before the floorplan rule was made in two parts with the rules of `make pnr`, on unit netlists from `make synth` whose units in scope carry the same names, derived from their elaborated text, as those of the released RTL. Part A ran on revision `babb317` (the RTL of `90c21f1`), part B on revision `6b22115` with the settings above. Part B ran the units that part A had not routed, except the eight largest, each of which had needed 7 to 9.3 GB and more than two hours without finishing its detailed route in part A. Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair and without fill and tap cells, for routed units, and the synthesis count otherwise. Run time is the wall-clock time of one flow run with two threads, and peak memory is that of its largest step. The machine has 8 cores and 23 GB. In both parts it was shared with test builds, `.ci/run` and, in part A, a gate-level build of the reduced top, at load averages of 12 to 30.
 
 Part A started the runs largest first, five to seven at a time, with a deadline of 09:55 for the first seven and 10:10 for later ones. None of the large units reached the end of detailed routing. The kernel killed the detailed route of `crb_dpd_branch` for memory when four detailed routes of 3.5 to 7.3 GB ran together, two units were stopped at the start of detailed route and three in clock tree synthesis or global route to free memory, and the two routes that were kept could not finish before their deadline. `crb_adapt_seq` failed in pin placement (3,223 pins against 2,588 positions at two-track spacing), which led to the one-track spacing of `PLACE_PINS_ARGS`.
 
@@ -199,17 +250,17 @@ Part B started at 10:22 with `crb_cfr_pulse_gen`, then the other units largest f
 
 Of the 37 units in scope, 18 were routed with no router violation, no unrouted net and positive setup and hold slack at both corners, 7 in the first part and 11 in the second. `make pnr` therefore fails.
 
-Three findings bear on a next run. `crb_regs_adapt` routed with no violation but missed setup by 16.7 ps at WC, on a core laid out at 16 % utilization. In part A the counters of `crb_stats` missed setup by up to 845 ps after clock tree synthesis, with 2,824 failing endpoints, and repair had brought that to -319 ps when the run was stopped. Before placement both units meet setup, so the paths most likely grow with the distances of a sparse core. Clock tree synthesis of `crb_capture` left a hold violation of 96 ps at a pin of a capture buffer macro after repair. Memory, not the flow, stopped most of the remaining units: a detailed route at 15 % utilization takes 5 to 9 GB for 11,000 to 23,000 cells.
+Three findings of that run led to the floorplan rule. `crb_regs_adapt` routed with no violation but missed setup by 16.7 ps at WC, on a core laid out at 16 % utilization. In part A the counters of `crb_stats` missed setup by up to 845 ps after clock tree synthesis, with 2,824 failing endpoints, and repair had brought that to -319 ps when the run was stopped. Before placement both units meet setup, so the paths most likely grow with the distances of a sparse core. Clock tree synthesis of `crb_capture` left a hold violation of 96 ps at a pin of a capture buffer macro after repair. Memory, not the flow, stopped most of the remaining units: a detailed route at 15 % utilization takes 5 to 9 GB for 11,000 to 23,000 cells.
 
 Hold at BC on flip-flop to memory macro pins, which fails by up to 2.3 ps before placement, closes after clock tree synthesis, repair and routing wherever it was laid out:
 
 | macro | path | hold BC after routing | unit and run |
 | --- | --- | --- | --- |
-| `fakeregfile_128x64`, pulse memory | write register to write mask pins (worst of every path into the macro) | +13.5 ps | `crb_cfr_pulse_gen`, last run, part B |
-| `fakeram7_256x32`, pulse software copy | register to macro pins | +23.8 ps | `crb_cfr_mem_port`, last run, part A |
+| `fakeregfile_128x64`, pulse memory | write register to write mask pins (worst of every path into the macro) | +13.5 ps | `crb_cfr_pulse_gen`, 15 % run, part B |
+| `fakeram7_256x32`, pulse software copy | register to macro pins | +23.8 ps | `crb_cfr_mem_port`, 15 % run, part A |
 | `fakeram7_256x32`, pulse software copy | request register to address and data pins | +20.6 ps | `crb_cfr_mem_port`, earlier run |
-| `fakeregfile_128x64`, stage delay line | write address register to address pins | +7.0 ps | `crb_cfr_cancel` (8a8e5ae575), last run, part B |
-| `fakeregfile_128x64`, stage delay line | unit input (the stage's sample register, 20 ps budget) to data pins | +5.9 ps | `crb_cfr_cancel` (8a8e5ae575), last run, part B |
+| `fakeregfile_128x64`, stage delay line | write address register to address pins | +7.0 ps | `crb_cfr_cancel` (8a8e5ae575), 15 % run, part B |
+| `fakeregfile_128x64`, stage delay line | unit input (the stage's sample register, 20 ps budget) to data pins | +5.9 ps | `crb_cfr_cancel` (8a8e5ae575), 15 % run, part B |
 | `fakeregfile_128x64`, stage delay line | write address register to address pins | +20.2 ps | `crb_cfr_cancel`, earlier run |
 | `fakeregfile_128x64`, stage delay line | unit input to data pins | +14.1 ps | `crb_cfr_cancel`, earlier run |
 | `fakeram7_256x32`, LUT banks | register to macro pins | not routed | `crb_dpd_branch`, killed in detailed route in part A, not run in part B |
@@ -243,28 +294,28 @@ The run before it, on the netlists of revision `f7adb87` with `crb_cfr_cancel` m
 
 #### Units above the scope
 
-These units are not laid out on this machine. Cells are counted with every unit below them, from the third synthesis run with the CFR stages and the alignment unit synthesized again on the released revision (verification chapter, Synthesis and pre-placement timing).
+These units are not laid out on this machine. Cells are counted with every unit below them, from the synthesis of revision `3ef5aa1` that the last layout run made (`scope.json`).
 
 | unit | cells | macros |
 | --- | --- | --- |
-| crb_out_cond | 74,694 | 0 |
+| crb_out_cond | 74,608 | 0 |
 | crb_lut_synth | 83,430 | 0 |
 | crb_protect | 95,499 | 0 |
-| crb_duc_carrier | 122,404 | 0 |
-| crb_solver | 132,184 | 3 |
-| crb_cfr_stage (ebab61eabd) | 172,233 | 10 |
-| crb_cfr_stage (db7a35096d) | 172,233 | 10 |
+| crb_duc_carrier | 120,629 | 0 |
+| crb_solver | 132,060 | 3 |
 | crb_cfr_stage (774db5cb62) | 172,233 | 10 |
-| crb_dpd_actuator | 218,353 | 48 |
-| crb_align | 383,304 | 0 |
-| crb_duc | 492,871 | 0 |
+| crb_cfr_stage (db7a35096d) | 172,233 | 10 |
+| crb_cfr_stage (ebab61eabd) | 172,233 | 10 |
+| crb_dpd_actuator | 218,229 | 48 |
+| crb_align | 383,644 | 0 |
+| crb_duc | 485,934 | 0 |
 | crb_corr_accum | 806,299 | 6 |
-| crb_tx_chain | 1,303,102 | 78 |
-| crb_adapt_engine | 1,448,851 | 25 |
-| crb_dfe_top | 6,855,762 | 337 |
+| crb_tx_chain | 1,295,955 | 78 |
+| crb_adapt_engine | 1,448,312 | 25 |
+| crb_dfe_top | 6,828,751 | 337 |
 
 ## Limits
 
 Constants are not propagated across unit boundaries, so a port tied off in a parent still drives logic in the child. ABC maps a parent without the arrival times at its children's outputs. Cell counts are those of synthesis, before `repair_design` adds buffers.
 
-Layout gives each unit its own floorplan, pin placement and clock tree, so the parent's floorplan, the pin positions it needs and the clock skew between units are not checked. A unit's paths through its ports are checked against the budgets of synthesis only. The low utilization leaves every unit far larger than it would be inside a floorplan of the block.
+Layout gives each unit its own floorplan, pin placement and clock tree, so the parent's floorplan, the pin positions it needs and the clock skew between units are not checked. A unit's paths through its ports are checked against the budgets of synthesis only. A unit whose core follows its macros or its pins rather than its cells (`crb_adapt_seq`, `crb_cfr_mem_port`, the cancellation units) is laid out larger than it would be inside a floorplan of the block, with longer wires between its pins and its cells.
