@@ -153,7 +153,7 @@ A finished unit is not run again while its inputs are unchanged, and a failed or
 
 The last run laid out the units in scope on revision `3ef5aa1`, the first with the floorplan rule above, from unit netlists that `make pnr` synthesized on the same revision (54 units, all synthesized again, because the build folder was new). Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair and without fill and tap cells, for routed units, and the synthesis count otherwise. Core area and utilization are those of the routed layout, or those of the floorplan rule for units that were not routed (utilization then counts the synthesis cell area and the macros). Run time is the wall-clock time of one flow run with two threads. Peak memory is that of the largest step for routed units, and the largest resident size that a memory guard polling every 20 s saw for the runs stopped by hand.
 
-The four largest units started at 23:31, one run each with two threads, with a deadline of 01:40. The machine has 8 cores and 23 GB, and other builds kept its load average at 26 to 32 from 00:00 to 01:05, so each flow run got about a third of a core. All four placed at 48 to 49 % and met setup after clock tree synthesis and after global route, but at 00:54 none could have finished by the deadline at that rate, so they were stopped by hand, and the time left went to the units that had routed under the earlier rule, smallest first, then to the next smallest, up to four runs at a time. A guard held (SIGSTOP) the youngest runs when free memory fell under 3 GB, which other builds caused from 01:02 to 01:09, and resumed them above 3.5 GB. No run was ended for memory.
+The four largest units started at 23:31, one run each with two threads, with a deadline of 01:40. The machine has 8 cores and 23 GB, and other builds kept its load average at 19 to 32 from 00:00 to 01:05, so each flow run got about a third of a core. All four placed at 48 to 49 % and met setup after clock tree synthesis and after global route, but at 00:54 none could have finished by the deadline at that rate, so they were stopped by hand, and the time left went to the smaller units, smallest first, up to four runs at a time and none started after 01:27. A guard held (SIGSTOP) the youngest runs when free memory fell under 3 GB, which other builds caused from 01:02 to 01:09, and resumed them above 3.5 GB. No run was ended for memory.
 
 | unit | cells | macros | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) | peak memory (MB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -197,8 +197,7 @@ The four largest units started at 23:31, one run each with two threads, with a d
 
 Of the 37 units in scope, 14 were routed with no router violation, no unrouted net and positive setup and hold slack at both corners, the four largest were stopped by hand, and the other 19 were not started, among them every unit with macros but `crb_cfr_mem_port`. `make pnr` therefore fails. The 11 units run again that had routed clean in the 15 % run below all routed clean, in 7.4 to 13.3 minutes against 9.0 to 98.8, although part of that gain comes from a nearly idle machine after 01:05. The 14 routed units ended at 42.8 to 48.9 % utilization, except `crb_cfr_mem_port` (16.9 %), whose core follows its 42 um macro. Hold at BC into the pulse software copy macro of `crb_cfr_mem_port` (request register to chip enable pin) closes at +20.1 ps.
 
-The rule gives the units without macros cores of 2.5 to 3.0 times less area than 15 % utilization would (17,561 um2 for `crb_regs`, 6,863 um2 for `crb_protect_chain`), except `crb_adapt_seq`, whose 3,223 pins make its core 2.6 times larger. Global placement of the four largest reached 48 to 49 % with timing- and routability-driven placement, and their global routes had no overflow. Setup after clock tree synthesis improved where the earlier rule failed: the counters of `crb_stats`, which were left at -319 ps in the earlier run, were repaired to +5.5 ps after clock tree synthesis and to +0.045 ps after global route. That margin is too small to expect positive setup at WC after detailed routing, and the paths end at the 32-bit saturation counters (`g_chain[*].g_carrier[*].g_sat[*].u_counter/count_r`). Memory of detailed routing fell less than the core area. `crb_protect_chain` took 6.3 GB in its 0th iteration (9.3 GB at 80 % of it in the earlier run) and `crb_cfr_peak_detect` 5.3 GB at 10 % of it, so two detailed routes of the largest units still need 12 GB or more together.
-
+The rule gives the units without macros cores of 2.5 to 3.0 times less area than 15 % utilization would (17,561 um2 for `crb_regs`, 6,863 um2 for `crb_protect_chain`), except `crb_adapt_seq`, whose 3,223 pins make its core 2.6 times larger. Global placement of the four largest reached 48 to 49 % with timing- and routability-driven placement, and their global routes had no overflow. Setup after clock tree synthesis improved where the earlier rule failed. The counters of `crb_stats`, which were left at -319 ps in the 15 % run, were repaired to +5.5 ps after clock tree synthesis and to +0.045 ps after global route. That margin is too small to expect positive setup at WC after detailed routing, and the paths end at the 32-bit saturation counters (`g_chain[*].g_carrier[*].g_sat[*].u_counter/count_r`). Memory of detailed routing fell less than the core area. `crb_protect_chain` took 6.3 GB in its 0th iteration (9.3 GB at 80 % of it in the 15 % run) and `crb_cfr_peak_detect` 5.3 GB at 10 % of it, so two detailed routes of the largest units still need 12 GB or more together.
 
 #### Run at 15 % utilization
 
