@@ -91,7 +91,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | setup slack before placement, whole shipped design, slow corner | positive | at least 461.8 ps in every unit; 7,207,954 cells and 337 macros over 56 units, revision `93450a0` with the band splitter and the two-band actuator (the units with new names synthesized, the others taken over from the released units; the verification chapter gives the two runs) | `make synth` |
 | style changes outside the two-band units (upconverter saturation in one function, named enumeration and pipeline widths), against the synthesized units of revision `ea60c42` | every changed unit proved equivalent | 54 units: 28 unchanged, the other 26 (the top included) proved equivalent, none failed, on revision `66e60f2`; the alignment unit's radicand and 27 nets of the solver's complex MAC are left out of the matching, and every port is proved. The synthesis figures above were then taken on the current RTL, so no unit depends on this proof for its figures | `make equiv` |
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis; after layout every such path closes: +13.5 ps into the pulse memory (`crb_cfr_pulse_gen`), +23.8 ps into the pulse software copy (`crb_cfr_mem_port`, +20.1 ps in the last layout run) and +5.9 ps into the delay line (one of the three `crb_cfr_cancel` variants) | `make synth`, `make pnr` |
-| layout of every unit of at most 60,000 cells with the units below it (37 units; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC | every unit in scope routed, no violation, positive slack | last run, on revision `3ef5aa1` with a core sized per unit (45 % standard cell utilization, macros with halo and channel, pins at two-track spacing): 14 of 37 routed with no router violation and positive slack at both corners, among them `crb_cfr_mem_port` with its memory macro; the four largest placed at 48 to 49 % and met setup after clock tree synthesis and global route (`crb_stats` by only +0.045 ps on its saturation counters) but were stopped by hand in global or detailed route, because the loaded machine could not finish them by the deadline; the other 19 were not started; of the units new in this revision, the band splitter's rail (`crb_band_rail`) routed clean in a run of its own and the splitter (`crb_band_split`) was killed for memory in detailed route (verification chapter); the 13 larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
+| layout of every unit of at most 60,000 cells with the units below it (37 units; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC | every unit in scope routed, no violation, positive slack | last run, on revision `3ef5aa1` (the release RTL) with a core sized per unit (45 % standard cell utilization, macros with halo and channel, pins at two-track spacing): 14 of 37 routed with no router violation and positive slack at both corners, among them `crb_cfr_mem_port` with its memory macro; the four largest placed at 48 to 49 % and met setup after clock tree synthesis and global route (`crb_stats` by only +0.045 ps on its saturation counters) but were stopped by hand in global or detailed route, because the loaded machine could not finish them by the deadline; the other 19 were not started; of the units new in this revision, the band splitter's rail (`crb_band_rail`) routed clean in a run of its own and the splitter (`crb_band_split`) was killed for memory in detailed route (verification chapter); the 13 larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
 
 The released test revision `66d1a1f` was run with `.ci/run` from a fresh clone with an empty HOME on six of the eight cores (`taskset -c 2-7`), while a two-core run of the same revision and equivalence proofs used the other two. It passed every target of the test command in 83 min 18 s, and the tests (620 passed, 0 failed), coverage, proofs and mutants in the table above come from that run. The commits after it change documents and `make equiv`, which is outside CI, only. In an earlier run of revision `4818e36` the tests failed only on the wall-clock limits (120 s and 180 s) of four tests new in this release, which ran longer on the loaded coverage build, and the run was stopped during the mutants; those limits are now 600 s to 900 s. Without other load, revision `16c8aa7` passed `.ci/run` in 24 min 11 s on all eight cores (134 min of CPU time). On two cores (`taskset -c 0,1`) `.ci/run` passed in 64 min 1 s on revision `a72cb94`. The two-core run of the released revision was stopped after 65 minutes, with 19 of its suites passed and the reduced top-level suite still running, so the released suite is not timed on two cores (known issues).
 
