@@ -1503,7 +1503,8 @@ Formal proofs
 
 Three proofs cover the shared state that random simulation reaches least
 often: the ownership of the DPD LUT banks, the engine's ownership handshake,
-and the order and fairness of the AXI memory port. The fourth, the counter
+and the order and fairness of the AXI memory port. A fourth shows that the
+band splitter's halves always add up to its delayed input. The fifth, the counter
 proof of ``make formal-counter``, is given in the Statistics and protection
 chapter, section Counter proof. Each proof instantiates
 the unmodified RTL at a small size inside a property module in
@@ -1559,6 +1560,12 @@ These bugs are never part of the design.
        waits, at most one write burst is served, and while a write waits, at
        most one read burst. Bounded: read data returns in request order with
        none lost or repeated, and is zero on an error beat.
+   * - ``formal-band-split``
+     - ``crb_band_split`` with 2 lanes and with 1 lane
+     - k-induction (closes at 6 clocks; base case to depth 22 and 32)
+     - In every clock after the first, for every lane and part, o_band_a +
+       o_band_b equals o_sample, summed in 18 bits so that no wrap can hide
+       a difference. A cover shows a u_B part above 50,000.
 
 .. list-table:: Results
    :header-rows: 1
@@ -1580,6 +1587,10 @@ These bugs are never part of the design.
      - 7 passed, 0 failed
      - 3 of 3
      - 40,000 clocks, 1,552 reads served after a write burst
+   * - ``formal-band-split``
+     - 6 passed, 0 failed
+     - 2 of 2
+     - 40,000 clocks, 33,608 valid beats, 152 flushes, largest u_B part 53,024
 
 The three targets take about 35 s, 40 s and 75 s on two cores. The twin of
 the ownership proof first found the engine's branch delays loaded in the
