@@ -41,7 +41,6 @@ constexpr uint32_t TAP_FIELDS =
     CRB_DPD_TAP_SOURCE_MASK << CRB_DPD_TAP_SOURCE_SHIFT | CRB_DPD_TAP_INDEX_MASK << CRB_DPD_TAP_INDEX_SHIFT;
 
 uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
-uint16_t engine_reg(uint32_t offset) { return uint16_t(CRB_EXT_ADAPT_BASE + offset); }
 uint16_t engine_tap_reg(int b) { return uint16_t(CRB_EXT_ADAPT_COEF_BASE + CRB_ADAPT_TAP(b)); }
 uint32_t lut_addr(int c, int b, int entry) { return CRB_MEM_LUT_BRANCH(c, b) + 4u * uint32_t(entry); }
 uint32_t freq_word(double mhz) { return uint32_t(int64_t(std::llround(mhz / SAMPLE_MHZ * 4294967296.0))); }

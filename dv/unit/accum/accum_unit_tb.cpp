@@ -23,7 +23,8 @@ using namespace crb;
 namespace {
 
 constexpr uint64_t WATCHDOG_CLOCKS = 600000;
-constexpr int TAP_FIELD = 5;
+// branch settings: source and index (unused by the accumulator), data delay, lag
+constexpr int TAP_FIELD = 9;
 constexpr int BASIS_FIELD = 8;
 constexpr int TAP_BITS = NUM_BRANCHES_MAX * TAP_FIELD;
 constexpr int EXP_W = 8;
