@@ -2505,6 +2505,72 @@ table. Both are in the known-issues list.
      - ``stats-test:stats_resets``
      - killed, 18 s
 
+Rows M84 to M92 cover the band splitter and the two-band magnitude unit. They
+were drawn by ``draw_mutants.py`` with its ``--ranges`` option over the lines
+that these units added or changed, and the splitter's files form a unit of
+their own whose rows the ``band-unit`` suite must catch. The generated
+coefficient package is left out of the draw. The changed lines of the actuator
+and its branch offer none of the script's operators (they are selects, port
+lists and widths), so they have no row. After the review fixes moved the
+carry-save rows into a package function and the rail's adder tree, M84 and M91
+name the new lines, and every row was run again with ``run_mutants.py
+--only``.
+
+.. list-table:: Rows M84 to M92
+   :header-rows: 1
+   :widths: 8 40 14 26 12
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - M84
+     - ``crb_pkg.sv`` line 130 (the shared 3:2 compression)
+     - xor-to-or
+     - ``dpd-unit``
+     - killed
+   * - M85
+     - ``crb_band_split.sv`` line 62
+     - drop-not
+     - ``band-unit``
+     - killed
+   * - M86
+     - ``crb_band_rail.sv`` line 109
+     - invert-if
+     - ``band-unit``
+     - killed
+   * - M87
+     - ``crb_band_split.sv`` line 55
+     - drop-not
+     - ``band-unit``
+     - killed
+   * - M88
+     - ``crb_band_split.sv`` line 42
+     - drop-not
+     - ``band-unit``
+     - killed
+   * - M89
+     - ``crb_dpd_mag.sv`` line 86
+     - add-to-sub
+     - ``dpd-unit``
+     - killed
+   * - M90
+     - ``crb_dpd_mag.sv`` line 57
+     - invert-if
+     - ``dpd-unit``
+     - killed
+   * - M91
+     - ``crb_band_rail.sv`` line 83
+     - add-to-sub
+     - ``band-unit``
+     - killed
+   * - M92
+     - ``crb_band_rail.sv`` line 61
+     - eq-to-ne
+     - ``band-unit``
+     - killed
+
 Coverage
 --------
 
