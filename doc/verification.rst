@@ -2536,7 +2536,7 @@ name the new lines, and every row was run again with ``run_mutants.py
      - ``band-unit``
      - killed
    * - M86
-     - ``crb_band_rail.sv`` line 109
+     - ``crb_band_rail.sv`` line 107
      - invert-if
      - ``band-unit``
      - killed
@@ -2561,12 +2561,12 @@ name the new lines, and every row was run again with ``run_mutants.py
      - ``dpd-unit``
      - killed
    * - M91
-     - ``crb_band_rail.sv`` line 83
+     - ``crb_band_rail.sv`` line 81
      - add-to-sub
      - ``band-unit``
      - killed
    * - M92
-     - ``crb_band_rail.sv`` line 61
+     - ``crb_band_rail.sv`` line 62
      - eq-to-ne
      - ``band-unit``
      - killed

@@ -58,10 +58,8 @@ module crb_band_rail
     for (int s = 0; s < LEAF_SLOTS; s++) begin
       if (s < BAND_PAIRS) begin
         leaf[s] = sum_t'(product_r[s]);
-      end else if (s == BAND_PAIRS) begin
-        leaf[s] = ROUND_HALF;
       end else begin
-        leaf[s] = '0;
+        leaf[s] = (s == BAND_PAIRS) ? ROUND_HALF : '0;
       end
     end
   end
