@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed against the requirements before design work began. Concrete cases were worked through and the budgets recomputed, and every fault that could be shown is listed below with the fix that was taken. A second review against the requirements added cases S1 to S5.
 
-The covering column names each test as ``suite:test``, the suite being the make target that runs it, or names a make target alone. A top-level test runs on every seed that its list gives, and a unit test on every build of its suite. An outcome of pass means that the named tests were run on those builds and seeds and all passed, last in the ``make test`` of revision ``66d1a1f``. R2 and R10 refer to the figures of the verification chapter.
+The covering column names each test as ``suite:test``, the suite being the make target that runs it, or names a make target alone. A top-level test runs on every seed that its list gives, and a unit test on every build of its suite. An outcome of pass means that the named tests were run on those builds and seeds and all passed, last in the ``make test`` of revision ``1c48bec``. R2 and R10 refer to the figures of the verification chapter.
 
 Faults and fixes
 ----------------
@@ -112,7 +112,7 @@ Faults and fixes
 Concurrent dual-band DPD
 ------------------------
 
-The plan for concurrent dual-band DPD was reviewed against the requirements in the same way before its design began, and each fault below was fixed in the plan. D2 and D3 concern two-band adaptation, which is not built yet (known issues), so they have no covering test. The outcomes of D1, D4 and D5 are those of the tests named, run on the revision that the verification chapter gives for the dual-band tests.
+The plan for concurrent dual-band DPD was reviewed against the requirements in the same way before its design began, and each fault below was fixed in the plan. D2 and D3 concern two-band adaptation, which is not built yet (known issues), so they have no covering test. The outcomes of D1, D4 and D5 are those of the tests named, run in the ``make test`` of revision ``1c48bec``.
 
 .. list-table::
    :header-rows: 1

@@ -2194,19 +2194,19 @@ Results
      - ``cfr-bound``
    * - self-checking suites, unit and top level, targets included
      - all pass
-     - 620 passed, 0 failed (revision ``66d1a1f``); the crest-factor miss is listed, not counted
+     - 669 passed, 0 failed (revision ``1c48bec``); the crest-factor miss is listed, not counted
      - ``test``
    * - proofs with their simulation twins and deliberate test bugs
      - all pass
-     - 28 passed, 0 failed (revision ``66d1a1f``)
+     - 34 passed, 0 failed (revision ``1c48bec``)
      - ``formal``
    * - deliberate one-line RTL faults of the mutant table caught
      - every row, at most two waived
-     - 83 rows: 80 killed by their tests, 2 proved equivalent with eqy (M18, M21), 1 waived with its reason (M43), all in one run (revision ``66d1a1f``)
+     - 92 rows: 89 killed by their tests, 2 proved equivalent with eqy (M18, M21), 1 waived with its reason (M43), all in one run (revision ``1c48bec``)
      - ``mutants``
    * - line and branch coverage of the RTL, and the test plan's cover points
      - 90 % each, every cover point
-     - 98.9 % of lines and 98.1 % of branches; 66 of 66 cover points (revision ``66d1a1f``)
+     - 99.1 % of lines and 98.4 % of branches; 66 of 66 cover points (revision ``1c48bec``)
      - ``coverage``
    * - PAPR at 0.01 % CCDF and CFR-added EVM per carrier
      - 7.5 dB and 2.0 %
@@ -2631,6 +2631,9 @@ The shipped build runs on one simulation thread. Verilator's worker threads wait
    * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, revision ``3ad554a``
      - not finished when the results were written down
      - layout runs shared the machine at load averages of 18 to 30; ``make test`` gave 571 passed and 0 failed, coverage and the proofs passed, and the mutants were still running; an earlier run of the same tests failed only on the former 1,200 s wall-clock limit of lead_in_timeout_reset
+   * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, revision ``1c48bec``
+     - 45 min 20 s (214 min of CPU time)
+     - no other run on the machine; every target passed: ``make test`` 669 passed and 0 failed, coverage, 34 proofs and every mutant row; the tests and groups start longest first, and the last test to finish was lead_in_timeout_reset, started first but sharing the cores with the other runs until they ended
    * - ``.ci/run`` from a fresh clone with an empty HOME, six cores (``taskset -c 2-7``), revision ``66d1a1f``
      - 83 min 18 s
      - the two-core run below and equivalence proofs used the other two cores; every target passed: ``make test`` 620 passed and 0 failed, coverage, 28 proofs and all 83 mutant rows (80 killed, 2 equivalent, 1 waived); in the run before it, on revision ``4818e36``, the tests failed only on the 120 s and 180 s wall-clock limits of four new tests, now 600 s to 900 s, and that run was stopped during the mutants

@@ -81,10 +81,10 @@ Measured on this repository's own testbenches. Each figure names the make target
 | upconverter images and NCO spurs, RTL output | 70 dB and 90 dB below the carrier | -86.5 dBc and -113.5 dBc | `make duc-spectrum` |
 | accumulator and solver durations | 52,000 and 8,000 clocks | 49,828 and 4,933 | `make accum-unit`, `make solver-unit` |
 | alignment estimate, start to estimates | 22,000 clocks | 21,118 | `make tb-test` (assertion a_estimation_clocks) |
-| self-checking tests, unit and top level, targets included | all pass | 620 passed, 0 failed on the released test revision `66d1a1f`; the crest-factor miss is listed, not counted | `make test` |
-| proofs and their test bugs | all pass | 28 passed, 0 failed (four proofs, their simulation twins and test bugs), revision `66d1a1f` | `make formal` |
-| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 83 rows: 80 killed by their tests, 2 proved equivalent with eqy, 1 waived with its reason, all in one run, revision `66d1a1f` | `make mutants` |
-| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 98.9 % lines (5,131 of 5,187), 98.1 % branches (1,832 of 1,867); 66 of 66 cover points, revision `66d1a1f` | `make coverage` |
+| self-checking tests, unit and top level, targets included | all pass | 669 passed, 0 failed on revision `1c48bec`; the crest-factor miss is listed, not counted | `make test` |
+| proofs and their test bugs | all pass | 34 passed, 0 failed (five proofs, their simulation twins and test bugs), revision `1c48bec` | `make formal` |
+| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 92 rows: 89 killed by their tests, 2 proved equivalent with eqy, 1 waived with its reason, all in one run, revision `1c48bec` | `make mutants` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 99.1 % lines (5,218 of 5,263), 98.4 % branches (1,844 of 1,874); 66 of 66 cover points, revision `1c48bec` | `make coverage` |
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
 | the reduced top's synthesized netlist (2,709,095 cells, 73 macros, synthesized before the last RTL changes, which the verification chapter names) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
 | the reduced top's netlist from X in Icarus through reset, then APB reads, an AXI read and carrier beats | every control output known after reset | every control output known and every answer as specified, in three runs of 0.70 to 0.87 million cells, because the whole netlist needs about 25 GB to compile; the second chain is in no run | `make gls-top-x` |
@@ -93,7 +93,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis; after layout every such path closes: +13.5 ps into the pulse memory (`crb_cfr_pulse_gen`), +23.8 ps into the pulse software copy (`crb_cfr_mem_port`, +20.1 ps in the last layout run) and +5.9 ps into the delay line (one of the three `crb_cfr_cancel` variants) | `make synth`, `make pnr` |
 | layout of every unit of at most 60,000 cells with the units below it (37 units; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC | every unit in scope routed, no violation, positive slack | last run, on revision `3ef5aa1` (the release RTL) with a core sized per unit (45 % standard cell utilization, macros with halo and channel, pins at two-track spacing): 14 of 37 routed with no router violation and positive slack at both corners, among them `crb_cfr_mem_port` with its memory macro; the four largest placed at 48 to 49 % and met setup after clock tree synthesis and global route (`crb_stats` by only +0.045 ps on its saturation counters) but were stopped by hand in global or detailed route, because the loaded machine could not finish them by the deadline; the other 19 were not started; of the units new in this revision, the band splitter's rail (`crb_band_rail`) routed clean in a run of its own and the splitter (`crb_band_split`) was killed for memory in detailed route (verification chapter); the 13 larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
 
-The released test revision `66d1a1f` was run with `.ci/run` from a fresh clone with an empty HOME on six of the eight cores (`taskset -c 2-7`), while a two-core run of the same revision and equivalence proofs used the other two. It passed every target of the test command in 83 min 18 s, and the tests (620 passed, 0 failed), coverage, proofs and mutants in the table above come from that run. The commits after it change documents and `make equiv`, which is outside CI, only. In an earlier run of revision `4818e36` the tests failed only on the wall-clock limits (120 s and 180 s) of four tests new in this release, which ran longer on the loaded coverage build, and the run was stopped during the mutants; those limits are now 600 s to 900 s. Without other load, revision `16c8aa7` passed `.ci/run` in 24 min 11 s on all eight cores (134 min of CPU time). On two cores (`taskset -c 0,1`) `.ci/run` passed in 64 min 1 s on revision `a72cb94`. The two-core run of the released revision was stopped after 65 minutes, with 19 of its suites passed and the reduced top-level suite still running, so the released suite is not timed on two cores (known issues).
+Revision `1c48bec` was run with `.ci/run` from a fresh clone with an empty HOME on all eight cores of an otherwise idle machine. It passed every target of the test command in 45 min 20 s (214 min of CPU time), and the tests (669 passed, 0 failed), coverage, proofs and mutants in the table above come from that run. The commits after it change documents only. The release 1.0 revision `66d1a1f` passed in 83 min 18 s on six of the eight cores beside other work, and without other load revision `16c8aa7` passed in 24 min 11 s on eight cores. On two cores (`taskset -c 0,1`) `.ci/run` last passed in 64 min 1 s on revision `a72cb94`, and no later revision is timed on two cores (known issues).
 
 ## Known issues
 
