@@ -1692,7 +1692,7 @@ crb_corr_accum                  1          77,106    77,011          1194.2    2
 
 The design now has 7,216,557 standard cells and 337 memory macros over 56 units. Every unit meets setup at both corners. The worst setup slack at WC is +461.8 ps in ``crb_stats``, whose netlist was taken over from the copy, and +561.9 ps in the chain, on a path into the output conditioner. The worst of the new units is the two-band magnitude unit timed alone (+425.7 ps, from a band input at the 0.3 T input budget to a squaring register). Inside the actuator every path through it has at least the actuator's +1076.9 ps. Hold fails on the same 3,765 flip-flop to macro pins per chain as at release (worst -2.3 ps, Known failures) and on the 64 delay line pins of each cancellation unit timed alone. Together with the feedthrough outputs of the engine and the chain, which are unchanged, these are the only failures of ``make synth``. The branch timed alone fails hold by 30.0 ps on the 129 pins of its LUT banks that its access port drives without a register, because the 20 ps input budget is below the 50 ps hold time of the macro. The released branch timed the same way gives the same result, and inside the actuator these paths meet hold. At the top the registered unit outputs reach the unit inputs at 499.6 ps including the glue, against the 813.9 ps budget. The run took 50 minutes of wall-clock time with two runs at a time, the last 25 minutes beside the layout of the splitter. Synthesis took 39.4 minutes in total, the longest being ``crb_duc_carrier`` at 9.9 minutes, and timing took 49.1 minutes, the longest being the chain at 12.1 minutes and 7.4 GB.
 
-The review fixes that followed (one carry-propagate add per stage in the band rail, its centre sample taken from the splitter's history, the joint power of the magnitude unit through the shared carry-save function, one branch settings image in the control package) changed the text of the rail, the magnitude unit, the chain registers and the engine's branch table. ``make synth`` was run again on revision ``93450a0`` from the folder of the run above, so that only those units, their parents and the top were synthesized and timed again. The rail maps to 8,289 cells (8,643 before), the magnitude unit to 12,597 (12,860), the chain registers to 9,567 (9,750) and the engine to 4,582 (4,685). The splitter with its rails has +1528.2 ps of setup at WC, the register file +1142.9 ps and the engine +665.1 ps, and the hold results are unchanged. The design has 7,207,954 standard cells and 337 macros over 56 units, and the failures are the same as above. The layout below was made of the netlists before these fixes.
+The review fixes that followed (one carry-propagate add per stage in the band rail, its centre sample taken from the splitter's history, the joint power of the magnitude unit through the shared carry-save function, one branch settings image in the control package) changed the text of the rail, the magnitude unit, the chain registers and the engine's branch table. ``make synth`` was run again on revision ``93450a0`` from the folder of the run above, so that only those units, their parents and the top were synthesized and timed again. The rail maps to 8,289 cells (8,643 before), the magnitude unit to 12,597 (12,860), the chain registers to 9,567 (9,750) and the engine to 4,582 (4,685). The splitter with its rails has +1528.2 ps of setup at WC, the register file +1142.9 ps and the engine +665.1 ps, and the hold results are unchanged. The design has 7,207,954 standard cells and 337 macros over 56 units, and the failures are the same as above. The layout below was made of the netlists before these fixes. After this run the rail's zero padding of its adder tree was rewritten from an else-if chain into one conditional (revision ``1c48bec``), because the coverage report and ``verilator_coverage`` attached the never-taken padding arm to different lines. The leaves are the same for every slot by reading, but the rail was not synthesized again and ``make equiv`` was not run on it.
 
 The splitter and its rail were then laid out from these netlists with ``make pnr`` (``PNR_MODULES``), one flow run each with two threads and the per-unit floorplan rule, on the machine shared with another layout run and test builds. Slack is in ps at WC and BC.
 
