@@ -45,7 +45,6 @@ constexpr uint32_t ADAPT_RESET = 1u << 8;
 
 constexpr uint64_t SYMBOL = 1200;
 
-uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 uint16_t basis_reg(int j) { return uint16_t(0x9000 + 4 * j); }
 uint16_t tap_reg(int b) { return uint16_t(0x9080 + 4 * b); }
 uint16_t coef_reg(int j, bool imag) { return uint16_t(0x9100 + 8 * j + (imag ? 4 : 0)); }

@@ -16,7 +16,6 @@ constexpr uint64_t SYMBOL_CLOCKS = 1200;
 
 unsigned long long ull(uint64_t value) { return (unsigned long long)value; }
 
-uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 uint32_t lut_addr(int c, int b, int entry) { return CRB_MEM_LUT_BRANCH(c, b) + 4u * uint32_t(entry); }
 uint32_t pulse_addr(int c, int s, int tap) { return CRB_MEM_PULSE_STAGE(c, s) + 4u * uint32_t(tap); }
 

@@ -40,7 +40,6 @@ constexpr uint32_t TAP_FIELDS =
     CRB_DPD_TAP_MEM_MASK << CRB_DPD_TAP_MEM_SHIFT | CRB_DPD_TAP_LAG_MASK << CRB_DPD_TAP_LAG_SHIFT |
     CRB_DPD_TAP_SOURCE_MASK << CRB_DPD_TAP_SOURCE_SHIFT | CRB_DPD_TAP_INDEX_MASK << CRB_DPD_TAP_INDEX_SHIFT;
 
-uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 uint16_t engine_tap_reg(int b) { return uint16_t(CRB_EXT_ADAPT_COEF_BASE + CRB_ADAPT_TAP(b)); }
 uint32_t lut_addr(int c, int b, int entry) { return CRB_MEM_LUT_BRANCH(c, b) + 4u * uint32_t(entry); }
 uint32_t freq_word(double mhz) { return uint32_t(int64_t(std::llround(mhz / SAMPLE_MHZ * 4294967296.0))); }
@@ -1024,17 +1023,7 @@ TestRegistrar dualband_markers("dualband_markers", 400000, [](Env &env) {
   env.timing.dl_period = dl_period;
   env.timing.dl_high = dl_period / 2;
   env.timing.dl_offset = (3 - env.timing.first % 3) % 3;
-  std::map<uint64_t, int> edge_code;
-  uint64_t fall = env.since_reset() + 400;
-  while (env.timing.dl(fall) || !env.timing.dl(fall - 1)) fall++;
-  for (int code : {0, 2, 5, 10}) {
-    env.wait_until([&] { return env.since_reset() >= fall - 300; }, 2 * dl_period, "the clock before a downlink fall");
-    for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_OC_RAMP), uint32_t(code));
-    env.check(env.since_reset() < fall, "ramp code written after its downlink edge");
-    edge_code[fall] = code;
-    edge_code[fall + dl_period / 2] = code;
-    fall += dl_period;
-  }
+  const std::map<uint64_t, int> edge_code = ramp_code_edges(env, {0, 2, 5, 10}, dl_period);
   const uint64_t last_edge = edge_code.rbegin()->first;
   env.wait_until([&] { return env.since_reset() > last_edge + LATENCY + 600; }, 2 * dl_period,
                  "the last ramp at the DAC");

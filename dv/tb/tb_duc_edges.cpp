@@ -18,7 +18,6 @@ constexpr int SLOT_CLOCKS = 3;
 
 using Sample = std::complex<double>;
 
-uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 uint16_t stats_reg(uint32_t offset) { return uint16_t(CRB_EXT_STATS_BASE + offset); }
 uint32_t pack(int i, int q) { return (uint32_t(uint16_t(q)) << 16) | uint16_t(i); }
 

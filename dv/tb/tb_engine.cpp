@@ -14,7 +14,6 @@ constexpr uint32_t RESULT_SWAPPED = CRB_ADAPT_RESULT_SWAPPED;
 // long enough for a full shadow bank rewrite between two markers
 constexpr uint64_t LONG_SYMBOL = 6000;
 
-uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 uint32_t lut_addr(int c, int b, int entry) { return CRB_MEM_LUT_BRANCH(c, b) + 4u * uint32_t(entry); }
 uint32_t tap_word(int mem_delay, int lag) {
   return uint32_t(mem_delay) << CRB_DPD_TAP_MEM_SHIFT | (uint32_t(lag) & CRB_DPD_TAP_LAG_MASK) << CRB_DPD_TAP_LAG_SHIFT;

@@ -24,7 +24,6 @@ constexpr uint32_t ALL_IRQ = CRB_ADAPT_IRQ_DONE | CRB_ADAPT_IRQ_REJECT | CRB_ADA
 constexpr uint64_t SYMBOL = 1200;
 constexpr uint64_t SOLUTION_CLOCKS = 4933;
 
-uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 uint16_t done_counter(int c) { return engine_reg(CRB_ADAPT_CNT_DONE(c)); }
 uint16_t reject_counter(int c, uint32_t reason) { return engine_reg(CRB_ADAPT_CNT_REJECT(c, reason)); }
 uint32_t start_word(int c) { return CRB_ADAPT_START_START | uint32_t(c) << CRB_ADAPT_START_CHAIN_SHIFT; }

@@ -903,4 +903,19 @@ StatsResults read_stats_results(Env &env) {
   return r;
 }
 
+std::map<uint64_t, int> ramp_code_edges(Env &env, const std::vector<int> &codes, uint64_t dl_period) {
+  std::map<uint64_t, int> edge_code;
+  uint64_t fall = env.since_reset() + 400;
+  while (env.timing.dl(fall) || !env.timing.dl(fall - 1)) fall++;
+  for (int code : codes) {
+    env.wait_until([&] { return env.since_reset() >= fall - 300; }, 2 * dl_period, "the clock before a downlink fall");
+    for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_OC_RAMP), uint32_t(code));
+    env.check(env.since_reset() < fall, "ramp code written after its downlink edge");
+    edge_code[fall] = code;
+    edge_code[fall + dl_period / 2] = code;
+    fall += dl_period;
+  }
+  return edge_code;
+}
+
 }  // namespace tb

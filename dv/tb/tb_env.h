@@ -5,6 +5,7 @@
 #include <cstdint>
 #include <deque>
 #include <functional>
+#include <map>
 #include <memory>
 #include <optional>
 #include <random>
@@ -43,7 +44,8 @@ constexpr int STAGES = TB_STAGES;
 constexpr int GENERATORS = TB_GENERATORS;
 constexpr int BRANCHES = TB_BRANCHES;
 
-// engine registers
+// chain block and engine registers
+constexpr uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 constexpr uint16_t engine_reg(uint32_t offset) { return uint16_t(CRB_EXT_ADAPT_BASE + offset); }
 constexpr uint16_t ENGINE_CTRL = engine_reg(CRB_ADAPT_CTRL);
 constexpr uint16_t ENGINE_ENABLE = engine_reg(CRB_ADAPT_ENABLE);
@@ -317,6 +319,9 @@ uint32_t register_value(Env &env, uint16_t addr);
 bool chain_status_has(Env &env, int c, uint32_t bits);
 void require_signal(Env &env, uint64_t minimum);
 void hold_downlink_low(Env &env);
+// one downlink fall per ramp code, the code written before its fall for that fall and the next rise;
+// returns the code of every edge
+std::map<uint64_t, int> ramp_code_edges(Env &env, const std::vector<int> &codes, uint64_t dl_period);
 void axi_write_ok(Env &env, uint32_t addr, const std::vector<uint32_t> &data, uint8_t id = 0);
 std::vector<uint32_t> sinc_pulse_taps(double scale);
 void write_pulses(Env &env, int c, double scale);

@@ -16,7 +16,6 @@ constexpr int SLVERR = crb::AXI_SLVERR;
 constexpr int DECERR = crb::AXI_DECERR;
 constexpr int FIXED = 0, INCR = 1, WRAP = 2;
 
-uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 uint32_t lut_addr(int c, int b, int entry) { return CRB_MEM_LUT_BRANCH(c, b) + 4u * uint32_t(entry); }
 uint32_t pulse_addr(int c, int s, int tap) { return CRB_MEM_PULSE_STAGE(c, s) + 4u * uint32_t(tap); }
 

@@ -18,7 +18,6 @@ constexpr uint64_t SYMBOL = 1200;
 constexpr int CAPTURE_SAMPLES = 16384;
 
 uint16_t stats_reg(uint32_t offset) { return uint16_t(CRB_EXT_STATS_BASE + offset); }
-uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 
 uint32_t freq_word(double mhz) { return uint32_t(int64_t(std::llround(mhz / 737.28 * 4294967296.0))); }
 

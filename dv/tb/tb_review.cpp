@@ -18,7 +18,6 @@ constexpr uint64_t DL_PERIOD = 3000;
 constexpr int LEVEL_OPEN = 1024;
 constexpr int UNITY = 32768;
 
-uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 uint32_t pack(int i, int q) { return (uint32_t(uint16_t(q)) << 16) | uint16_t(i); }
 int part_i(uint32_t word) { return int16_t(uint16_t(word)); }
 int part_q(uint32_t word) { return int16_t(uint16_t(word >> 16)); }
@@ -123,18 +122,7 @@ TestRegistrar dl_edge_latency("dl_edge_latency", 60000, [](Env &env) {
 
   // ramp codes 0 to 10, each for one fall and the rise after it; the code is written once the last ramp
   // has passed the gate and well before the next edge reaches it
-  std::map<uint64_t, int> edge_code;
-  uint64_t fall = env.since_reset() + 400;
-  while (env.timing.dl(fall) || !env.timing.dl(fall - 1)) fall++;
-  for (int code = 0; code <= 10; code++) {
-    env.wait_until([&] { return env.since_reset() >= fall - 300; }, 2 * DL_PERIOD,
-                   "the clock before a downlink fall");
-    for (int c = 0; c < CHAINS; c++) env.apb_write_ok(chain_reg(c, CRB_CH_OC_RAMP), uint32_t(code));
-    env.check(env.since_reset() < fall, "ramp code written after its downlink edge");
-    edge_code[fall] = code;
-    edge_code[fall + DL_PERIOD / 2] = code;
-    fall += DL_PERIOD;
-  }
+  const std::map<uint64_t, int> edge_code = ramp_code_edges(env, {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10}, DL_PERIOD);
   const uint64_t last_edge = edge_code.rbegin()->first;
   env.wait_until([&] { return env.since_reset() > last_edge + marker_latency + 600; }, 2 * DL_PERIOD,
                  "the last ramp at the DAC");

@@ -19,7 +19,6 @@ constexpr uint16_t ADAPT_ENABLE = CRB_EXT_ADAPT_BASE + CRB_ADAPT_ENABLE;
 constexpr uint16_t ADAPT_STATUS = CRB_EXT_ADAPT_BASE + CRB_ADAPT_STATUS;
 constexpr uint16_t ADAPT_LAST_RESULT = CRB_EXT_ADAPT_BASE + CRB_ADAPT_LAST_RESULT;
 
-uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 uint16_t done_counter(int c) { return uint16_t(CRB_EXT_ADAPT_BASE + CRB_ADAPT_CNT_DONE(c)); }
 uint32_t lut_addr(int c, int b, int entry) { return CRB_MEM_LUT_BRANCH(c, b) + 4u * uint32_t(entry); }
 uint32_t pulse_addr(int c, int s, int tap) { return CRB_MEM_PULSE_STAGE(c, s) + 4u * uint32_t(tap); }

@@ -10,7 +10,6 @@ namespace {
 
 constexpr uint64_t SYMBOL_CLOCKS = 1200;
 
-uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 
 uint32_t freq_word(double mhz) {
   const double cycles = mhz / 737.28;
