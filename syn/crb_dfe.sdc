@@ -1,4 +1,4 @@
-set clk_period 2713
+set clk_period 2712.67
 set io_max [expr {$clk_period * 0.3}]
 set io_min 20
 
