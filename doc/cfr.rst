@@ -13,15 +13,19 @@ The stage is built from the peak detector (``crb_cfr_peak_detect``, with the
 interpolator ``crb_cfr_halfband``, the excess unit ``crb_cfr_excess`` and the
 reciprocal square root ``crb_cfr_rsqrt``), the cancellation
 (``crb_cfr_cancel``, with one ``crb_cfr_pulse_gen`` per generator) and the
-pulse memory port (``crb_cfr_mem_port``). The stage has a fixed latency of
-``LATENCY`` = 76 clocks from ``i_stream`` to ``o_stream`` in every mode.
+pulse memory port (``crb_cfr_mem_port``). The last stage of a chain is built
+with ``CLIP`` = 1 and also clips its output to its threshold
+(``crb_cfr_clip``, see Output clip), so the output of the CFR never exceeds
+the last stage's threshold. The stage has a fixed latency of ``LATENCY``
+clocks from ``i_stream`` to ``o_stream`` in every mode, 76 without the clip
+and 89 with it.
 
 Notation
 --------
 
 A beat is the content of the stream in one clock. Beat ``t`` is the beat that
 is on ``i_stream`` in clock ``t``, and it leaves on ``o_stream`` in clock
-``t`` + 76 with its ``valid``, ``sym``, ``flip`` and ``dl`` unchanged. Sample
+``t`` + ``LATENCY`` with its ``valid``, ``sym``, ``flip`` and ``dl`` unchanged. Sample
 ``2t`` is ``sample[0]`` of beat ``t`` and sample ``2t + 1`` is ``sample[1]``.
 A beat whose ``valid`` is low, and every beat that is on ``i_stream`` in a
 clock where ``i_flush`` is high, has zero samples for every purpose below.
@@ -271,7 +275,7 @@ stage
 
 * takes the input beat as invalid with zero samples and no markers,
 * makes every beat in flight invalid, that is every beat that arrived in
-  clocks ``f`` - 75 to ``f`` for a flush in clock ``f``, so ``o_stream`` is
+  clocks ``f`` - ``LATENCY`` + 1 to ``f`` for a flush in clock ``f``, so ``o_stream`` is
   invalid, with zero samples and no markers, from clock ``f`` + 1 until the
   first beat that arrives after the flush leaves,
 * sets the samples that the interpolator holds to zero, so beats that arrived
@@ -298,6 +302,9 @@ Events and drop record
      - Meaning
    * - ``o_sat``
      - number of saturated samples (0 to 2) of the beat on ``o_stream``
+   * - ``o_clip``
+     - number of clipped samples (0 to 2) of the beat on ``o_stream``, always
+       0 without the clip
    * - ``o_peak_det``
      - 1 in clock ``t_c`` + 34 for every peak, allocated or dropped
    * - ``o_peak_drop``
@@ -323,6 +330,55 @@ index in every stage.
    * - ``magnitude``
      - ``mag`` of the peak, the magnitude of its point value in unsigned Q1.15
 
+Output clip
+-----------
+
+Peak cancellation scales each pulse so that the peak point itself comes down
+to the threshold. The shoulders of a peak, candidates that grouping leaves
+alone, regrowth from neighbouring pulses and dropped peaks can still leave a
+stage above its threshold. An earlier stage passes them on to the next one,
+which takes them as peaks. The last stage has no such successor, so it clips
+its own output (``CLIP`` = 1). The clip acts on the output ``y[n]`` of
+Cancellation and output and is the only difference between the two builds of
+the stage.
+
+A valid sample whose beat has ``bypass`` low, with ``P = I^2 + Q^2`` and the
+threshold ``T`` that its beat was compared with, passes unchanged when
+``P <= T^2``. Otherwise it is clipped as below and counts in ``o_clip``.
+Beats with ``bypass`` set and invalid beats are never clipped.
+
+.. list-table:: Clip computation
+   :header-rows: 1
+   :widths: 8 44 48
+
+   * - Step
+     - Value
+     - Meaning
+   * - 1
+     - steps 1 to 7 of the excess on ``P``, giving ``y1`` and ``e``
+     - ``2^30 / sqrt(M)``, Q1.15
+   * - 2
+     - ``Z = T * y1``, ``Zs = Z << e`` (47 bits)
+     - ``T / |y|`` scaled by 2^30
+   * - 3
+     - ``h = min(32767, Zs >> 15) - 3``, and 0 if that is negative
+     - ``T / |y|`` less a margin, Q0.15
+   * - 4
+     - ``I' = trunc(I * h, 15)``, ``Q' = trunc(Q * h, 15)``, where
+       ``trunc(v, n)`` drops the ``n`` low bits of ``v`` towards zero
+     - clipped sample
+
+Step 7 of the excess gives ``y1`` at most a relative 6.4e-5 above
+``2^30 / sqrt(M)`` for every ``M`` that shares its ``m16``, so ``Zs >> 15``
+is less than 2.09 above ``2^15 T / |y|`` and the margin of 3 keeps ``h``
+below it. Truncation towards zero only lowers each component, so a clipped
+sample always has ``I'^2 + Q'^2 < T^2``. It lies at most about 9 LSB under
+``T``. A threshold of 0 clips every nonzero sample to zero, and a threshold
+of 46341 or more clips nothing.
+
+The clip has a fixed latency of 13 clocks. Saturation is decided before the
+clip, so a sample can count in both ``o_sat`` and ``o_clip``.
+
 Output invariant
 ----------------
 
@@ -330,21 +386,30 @@ The stage accounts for every candidate. Each candidate belongs to exactly one
 window, and each window gives exactly one peak, which counts in
 ``o_peak_det`` and is either allocated or dropped with a drop record.
 
-The level of every valid output sample is bounded by the threshold, the input
-level of the sample and the regrowth of the stage's own pulses. In the bound
-below, magnitudes are real values in full-scale units, ``T`` is the threshold
-that the beat of sample ``n`` was compared with, and pulse ``i`` has the excess
-``a_i``, the centre sample ``c_i`` and the played bank ``p_i``. The pulse
-covers ``n`` when ``k_i = n - c_i + 64`` is 0 to 127. A peak point is the
-centre sample of an allocated peak whose point ``j`` is even, so the point is
-the sample itself. The regrowth of sample ``n`` is
+Every valid output sample of the last stage whose beat has ``bypass`` low
+satisfies ``I^2 + Q^2 <= T^2`` for the threshold ``T`` of its beat. The
+requirement allows a sample above the threshold at a counted, dropped peak.
+The clip removes those too, and the peak is still counted and recorded. The
+testbenches judge the invariant with a tolerance of one LSB of magnitude
+(``sqrt(I^2 + Q^2) <= T + 1``). A sample over that tolerance passes only when
+a dropped peak of any stage, counted in ``o_peak_drop``, has its centre
+within 64 samples of it, and it is reported with that peak.
+
+Samples of a stage without the clip, and the samples of the last stage
+before its clip, obey a looser bound. In the bound below, magnitudes are
+real values in full-scale units, ``T`` is the threshold that the beat of
+sample ``n`` was compared with, and pulse ``i`` has the excess ``a_i``, the
+centre sample ``c_i`` and the played bank ``p_i``. The pulse covers ``n``
+when ``k_i = n - c_i + 64`` is 0 to 127. A peak point is the centre sample of
+an allocated peak whose point ``j`` is even, so the point is the sample
+itself. The regrowth of sample ``n`` is
 
 ``E[n] = sum of |a_i| * |p_i[k_i]| over the pulses that cover n``
 
 leaving out, at a peak point, the pulse of that peak. For a beat with
 ``bypass`` set, ``E[n]`` is 0.
 
-.. list-table:: Output bound
+.. list-table:: Output bound before the clip
    :header-rows: 1
    :widths: 30 70
 
@@ -355,49 +420,14 @@ leaving out, at a peak point, the pulse of that peak. For a beat with
    * - every other valid sample
      - ``max(T / 2^15, |x[n]|) + E[n] + 2^-15``
 
-The testbenches check this bound on every valid output sample, with no sample
-exempt, in every test of ``make cfr-unit``, ``make cfr-target`` and
-``make cfr-bound``. The last runs the three stages of ``make cfr-target`` on
-three further seeds of eight slots each, and none of its 26,542,116 stage
-output samples exceeds the bound.
-
-The second row holds by construction. The output is ``x[n]`` minus the sum
-of the pulse contributions, each exactly ``a_i p_i[k_i]``, and the rounding
-moves each component by at most half an LSB, so the magnitude moves by less
-than 2^-15. Saturation clamps a component towards zero and can only lower the
-magnitude. A sample whose input is at most ``T`` therefore stays within
-``T + E[n]``, and a dropped peak or a candidate that grouping leaves alone
-stays within its own input plus ``E[n]``.
-
-The first row holds because the excess brings the peak point itself down to
-the threshold. Over all 49,152 values of ``m16``, step 7 of the excess gives
-``y1`` within a relative 6.4e-5 above and 8.7e-5 below ``2^30 / sqrt(M)``
-(test ``rsqrt_accuracy`` of ``make cfr-unit``), so
-``T * y1 * 2^e / 2^30`` is at most ``(1 + 2^-13) T / |x_p|``. The truncation
-to ``g15`` adds at most ``2^-15 |x_p|``, which is under 1.42 LSB, and the
-rounding of ``a_i`` and ``a_q`` adds at most 0.71 LSB. The remainder
-``a (1 - p[64])`` of the own pulse and the output rounding (0.71 LSB) complete
-the bound, whose constant of 3 LSB covers the three roundings.
-
-Other samples whose input exceeds ``T``, the shoulders of a peak, are not held
-to ``T + E[n]``. The excess matches the pulse to the peak point only, and the
-pulse lowers a shoulder sample by the part of ``a p[k]`` in phase with the
-sample. The two-carrier pulse of the operating point is real and its main
-lobe is narrow (0.21 three taps from the centre), while a peak built by one
-carrier has an envelope about twice as wide and a phase that turns by about 25
-degrees per sample. Such a shoulder leaves the stage above ``T + E[n]`` and is
-taken as a peak by the next stage. In ``make cfr-target`` the second stage
-(``T`` = 13818) has one such peak away from grouped candidates, in a cyclic
-prefix and again in the symbol end that the prefix copies. Its point is a
-midpoint with ``|x_p|`` = 14698 LSB and ``|a|`` = 880 LSB. Three samples after
-the centre the input is 14120 LSB and its phase is 63 degrees from that of
-``a``, so the output is 14037 LSB against ``T + E[n]`` = 14000 LSB. The third
-stage takes that sample as a peak point and brings it to 13739 LSB.
-
-The output of the last stage can therefore exceed its threshold plus regrowth
-at the shoulders of allocated peaks and at the candidates that grouping does
-not cancel, as well as near dropped peaks. The counts of such samples are
-printed by ``make cfr-target`` and ``make cfr-bound`` for each stage.
+The bound is a check of the arithmetic, and it is not the invariant. The
+second row holds by construction, because the output is ``x[n]`` minus the
+exact pulse contributions, rounded once. The first row holds because the
+excess brings the peak point itself down to the threshold. Over all 49,152
+values of ``m16``, step 7 of the excess gives ``y1`` within a relative
+6.4e-5 above and 8.7e-5 below ``2^30 / sqrt(M)`` (test ``rsqrt_accuracy`` of
+``make cfr-unit``). The truncation to ``g15``, the rounding of the excess
+and the output rounding are covered by the constant of 3 LSB.
 
 Latency and timing summary
 --------------------------
@@ -409,7 +439,7 @@ Latency and timing summary
    * - Event
      - Clock
    * - beat ``t`` on ``o_stream``
-     - ``t`` + 76
+     - ``t`` + 76, or ``t`` + 89 with the clip
    * - peak centred in beat ``t`` allocated or dropped
      - ``t`` + 33
    * - ``o_peak_det``, ``o_peak_drop``, drop record for that peak
@@ -466,7 +496,7 @@ Ports
      - out
      - logic
      - active bank, old bank still playing
-   * - ``o_sat``, ``o_peak_det``, ``o_peak_drop``
+   * - ``o_sat``, ``o_clip``, ``o_peak_det``, ``o_peak_drop``
      - out
      - ``crb_event_t``
      - event counts
@@ -475,8 +505,9 @@ Ports
      - logic, ``crb_drop_rec_t``
      - drop record
 
-Parameters are ``STAGE`` (0 to 2), written into the drop record, and
-``NUM_GENERATORS`` (1 to 8).
+Parameters are ``STAGE`` (0 to 2), written into the drop record,
+``NUM_GENERATORS`` (1 to 8) and ``CLIP`` (0 or 1), set for the last stage of
+the chain only.
 
 Crest-factor results
 --------------------

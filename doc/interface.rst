@@ -303,9 +303,12 @@ delay) lies inside the data and is given in the unit chapters.
    * - slot clock to upconverter output
      - 22
      - Carrier upconverter and slot timing, Output stream and latency
-   * - CFR stage, each of ``NUM_STAGES``
+   * - CFR stage, each of ``NUM_STAGES`` - 1
      - 76
      - Crest factor reduction
+   * - last CFR stage, with its output clip
+     - 89
+     - Crest factor reduction, Output clip
    * - band splitter
      - 18
      - DPD actuator, Splitter latency and markers
@@ -319,8 +322,8 @@ delay) lies inside the data and is given in the unit chapters.
      - 1
      - Output conditioner and DAC port, DAC port
    * - total L, shipped build
-     - 301
-     - 24 + 3 × 76 + 18 + 18 + 12 + 1
+     - 314
+     - 24 + 2 × 76 + 89 + 18 + 18 + 12 + 1
 
 Register port
 -------------
@@ -769,6 +772,13 @@ refused while the plan is locked.
      - 0x00000000
      -
      - CFR peaks dropped
+   * - 0x1AC + 0x10 × s
+     - CRB_CH_CNT_CFR_CLIP(s)
+     - WC
+     - 0x00000000
+     -
+     - CFR output samples clipped to the threshold, counted by the last stage
+       only (the other stages read 0)
    * - 0x200
      - CRB_CH_DROPLOG_STATUS
      - RO, WC

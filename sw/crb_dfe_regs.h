@@ -149,6 +149,7 @@
 #define CRB_CH_CNT_CFR_SAT(s)       (0x1a0u + 0x10u * (s))
 #define CRB_CH_CNT_PEAK_DET(s)      (0x1a4u + 0x10u * (s))
 #define CRB_CH_CNT_PEAK_DROP(s)     (0x1a8u + 0x10u * (s))
+#define CRB_CH_CNT_CFR_CLIP(s)      (0x1acu + 0x10u * (s))
 
 /* peak drop log */
 #define CRB_CH_DROPLOG_STATUS       0x200u

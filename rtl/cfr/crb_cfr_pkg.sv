@@ -22,6 +22,10 @@ package crb_cfr_pkg;
   localparam int CFR_RSQRT_LATENCY = 7;
   localparam int CFR_EXCESS_LATENCY = 11;
 
+  // output clip of the last stage
+  localparam int CFR_CLIP_LATENCY = 13;
+  localparam int CFR_CLIP_MARGIN = 3;
+
   // pulse memories
   localparam int CFR_PAIRS = PULSE_TAPS / LANES;
   localparam int CFR_PAIR_W = $clog2(CFR_PAIRS);
