@@ -68,7 +68,9 @@ candidate when
 
 On a plateau the last point of the plateau can therefore be a candidate. Two
 adjacent points are never both candidates. ``P[j-1]`` and ``P[j+1]`` are taken
-from the neighbouring beats whatever their ``valid`` (zero when invalid).
+from the neighbouring beats whatever their ``valid`` (a point of an invalid
+beat is computed from its zero samples, so a midpoint beside a valid sample
+need not be zero).
 
 Every beat is compared with the active threshold. The beat that carries
 ``sym`` and ``flip`` both high and every later beat are compared with the new
