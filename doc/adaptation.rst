@@ -384,9 +384,9 @@ gives the steps in order. "Done" is the done pulse of the unit of that step.
        done pulse, until ``i_swap_done[c]`` in clock ts
    * - END
      - 12
-     - one clock, after ts, after a rejecting check, or after the capture in
-       capture-only mode. Counters, interrupt status and CRB_ADAPT_LAST_RESULT
-       change at its end.
+     - one clock, after ts, after a rejecting check, or after the check clock
+       of the capture in capture-only mode. Counters, interrupt status and
+       CRB_ADAPT_LAST_RESULT change at its end.
    * - HOLD
      - 10
      - capture-only mode after a capture that was not rejected, from the
@@ -440,6 +440,8 @@ before the withdrawal reached it still completes, as the ownership section
 gives, and since the sequencer has left the iteration by then, that iteration
 is not counted. The capture, alignment, accumulator and solver units have no
 abort of their own, so DRAIN waits for a running one to finish.
+A start pulse or swap request in the abort clock still goes out. DRAIN waits
+for that unit, and the request is withdrawn.
 An aborted iteration is not counted, raises no interrupt and does not change
 CRB_ADAPT_LAST_RESULT. The figures of a check clock in which the iteration is
 aborted are written as in any other check clock. The next selection starts
@@ -757,12 +759,12 @@ Block 0x8000
      - CRB_ADAPT_TX_POWER_MIN
      - RW
      - 0x00000001
-     - TX power threshold
+     - TX power threshold, 31:0
    * - 0x034
      - CRB_ADAPT_OBS_POWER_MIN
      - RW
      - 0x00000001
-     - observation power threshold
+     - observation power threshold, 31:0
    * - 0x038
      - CRB_ADAPT_PEAK_MIN
      - RW

@@ -101,8 +101,49 @@ The Hilbert filter is fixed and antisymmetric, with 43 taps of which every
 other one is zero. Its 11 coefficients c_0 to c_10 are positive 16-bit
 integers in units of 2^-15, c_m belonging to the offsets ±(2m + 1). They are
 the constant ``BAND_COEF`` of the package ``crb_band_coef_pkg``, which the
-script ``dv/scripts/gen_band_coef.py`` generates. The filter output of each
-part is the exact integer
+script ``dv/scripts/gen_band_coef.py`` generates.
+
+.. list-table:: Hilbert coefficients, units of 2^-15
+   :header-rows: 1
+
+   * - m
+     - offsets
+     - c_m = BAND_COEF[m]
+   * - 0
+     - ±1
+     - 20740
+   * - 1
+     - ±3
+     - 6598
+   * - 2
+     - ±5
+     - 3602
+   * - 3
+     - ±7
+     - 2227
+   * - 4
+     - ±9
+     - 1421
+   * - 5
+     - ±11
+     - 900
+   * - 6
+     - ±13
+     - 551
+   * - 7
+     - ±15
+     - 319
+   * - 8
+     - ±17
+     - 170
+   * - 9
+     - ±19
+     - 80
+   * - 10
+     - ±21
+     - 33
+
+The filter output of each part is the exact integer
 
    H_I[n] = sum over m = 0 to 10 of c_m x (I[n - 2m - 1] - I[n + 2m + 1])
 

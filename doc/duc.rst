@@ -200,6 +200,46 @@ HB_COEF holds 24 signed Q1.15 coefficients, symmetric and summing to exactly
 is a half-band saturation event of the carrier. The filter is folded over the three clocks of a
 slot with 8 multipliers per rail.
 
+.. list-table:: Half-band coefficients, Q1.15
+   :header-rows: 1
+
+   * - i
+     - HB_COEF[i]
+     - HB_COEF[i + 8]
+     - HB_COEF[i + 16]
+   * - 0
+     - -12
+     - -2225
+     - 1422
+   * - 1
+     - 38
+     - 3600
+     - -902
+   * - 2
+     - -88
+     - -6596
+     - 556
+   * - 3
+     - 178
+     - 20739
+     - -326
+   * - 4
+     - -326
+     - 20739
+     - 178
+   * - 5
+     - 556
+     - -6596
+     - -88
+   * - 6
+     - -902
+     - 3600
+     - 38
+   * - 7
+     - 1422
+     - -2225
+     - -12
+
 x3 interpolator
 ~~~~~~~~~~~~~~~
 
@@ -209,8 +249,49 @@ The x3 polyphase interpolator produces six output samples per slot at
   y[3m + p] = sat16((sum over i = 0 to 7 of X3_COEF[3i + p] * u[m - i] + 2^14) >> 15)
 
 X3_COEF holds 24 signed Q1.15 coefficients, symmetric, and the eight taps of
-every phase sum to exactly 32768. A saturated output sample is an x3
-saturation event of the carrier. The six
+every phase sum to exactly 32768.
+
+.. list-table:: x3 coefficients, Q1.15
+   :header-rows: 1
+
+   * - i
+     - X3_COEF[3i]
+     - X3_COEF[3i + 1]
+     - X3_COEF[3i + 2]
+   * - 0
+     - -46
+     - -140
+     - -83
+   * - 1
+     - 406
+     - 1045
+     - 641
+   * - 2
+     - -1700
+     - -4348
+     - -2927
+   * - 3
+     - 5938
+     - 19827
+     - 30539
+   * - 4
+     - 30539
+     - 19827
+     - 5938
+   * - 5
+     - -2927
+     - -4348
+     - -1700
+   * - 6
+     - 641
+     - 1045
+     - 406
+   * - 7
+     - -83
+     - -140
+     - -46
+
+A saturated output sample is an x3 saturation event of the carrier. The six
 samples of slot n are y[6n] to y[6n + 5], two per clock on this schedule:
 
 .. list-table:: x3 phase schedule of slot n

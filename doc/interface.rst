@@ -915,7 +915,8 @@ Bits of carriers beyond ``NUM_CARRIERS`` read 0 in both registers.
      - Writing 1 requests a LUT swap. Any write while a swap is pending or
        while LUT_SW_OWN is 0 is refused.
 
-A write of 0, or with ``i_pstrb[0]`` clear, has no effect and no error.
+Otherwise a write of 0, or with ``i_pstrb[0]`` clear, has no effect and no
+error.
 
 .. list-table:: Carrier plan fields
    :header-rows: 1
@@ -1063,6 +1064,8 @@ the same refusals (Adaptation engine, Block 0x9000).
 
 The arithmetic of these fields is given in the output conditioner chapter. The
 conditioner registers take effect from the clock after the apply clock.
+CRB_CH_CFR_CTRL and CRB_CH_CTRL.DPD_BYPASS reach their units from the clock
+after the apply clock.
 
 Counters
 ~~~~~~~~
@@ -1266,7 +1269,10 @@ the burst then streams one beat per clock while ``i_rready`` is high. For an
 address handshake in clock H and ``i_rready`` held high, the request of beat
 k reaches its unit in clock H + 2 + k. The port keeps at most eight beats
 between request and handshake, so ``i_rready`` may drop at any time and no
-beat is lost. Every unit answers exactly four clocks
+beat is lost. The port requests the next beat in the first clock after the
+previous request in which fewer than eight beats lie between request and
+handshake or a beat is handed over, and the request reaches its unit in the
+next clock. Every unit answers exactly four clocks
 after its request (``MEM_RSP_LATENCY``). While ``o_rvalid`` is low,
 ``o_rdata``, ``o_rresp`` and ``o_rlast`` are zero.
 
