@@ -90,8 +90,8 @@ Measured on this repository's own testbenches. Each figure names the make target
 | the reduced top's netlist from X in Icarus through reset, then APB reads, an AXI read and carrier beats | every control output known after reset | every control output known and every answer as specified, in three runs of 0.70 to 0.87 million cells, because the whole netlist needs about 25 GB to compile; the second chain is in no run | `make gls-top-x` |
 | setup slack before placement, whole shipped design, slow corner | positive | at least 461.8 ps in every unit; 7,207,954 cells and 337 macros over 56 units, revision `93450a0` with the band splitter and the two-band actuator (the units with new names synthesized, the others taken over from the released units; the verification chapter gives the two runs, and the one later edit of the band rail, not synthesized again) | `make synth` |
 | style changes outside the two-band units (upconverter saturation in one function, named enumeration and pipeline widths), against the synthesized units of revision `ea60c42` | every changed unit proved equivalent | 54 units: 28 unchanged, the other 26 (the top included) proved equivalent, none failed, on revision `66e60f2`; the alignment unit's radicand and 27 nets of the solver's complex MAC are left out of the matching, and every port is proved. The synthesis figures above were then taken on the current RTL, so no unit depends on this proof for its figures | `make equiv` |
-| hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis; after layout every such path closes: +13.5 ps into the pulse memory (`crb_cfr_pulse_gen`), +23.8 ps into the pulse software copy (`crb_cfr_mem_port`, +20.1 ps in the last layout run) and +5.9 ps into the delay line (one of the three `crb_cfr_cancel` variants) | `make synth`, `make pnr` |
-| layout of every unit of at most 60,000 cells with the units below it (37 units; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC | every unit in scope routed, no violation, positive slack | last run, on revision `3ef5aa1` (the release RTL) with a core sized per unit (45 % standard cell utilization, macros with halo and channel, pins at two-track spacing): 14 of 37 routed with no router violation and positive slack at both corners, among them `crb_cfr_mem_port` with its memory macro; the four largest placed at 48 to 49 % and met setup after clock tree synthesis and global route (`crb_stats` by only +0.045 ps on its saturation counters) but were stopped by hand in global or detailed route, because the loaded machine could not finish them by the deadline; the other 19 were not started; of the units new in this revision, the band splitter's rail (`crb_band_rail`) routed clean in a run of its own and the splitter (`crb_band_split`) was killed for memory in detailed route (verification chapter); the 13 larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
+| hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis; after layout every such path closes: +13.5 ps into the pulse memory (`crb_cfr_pulse_gen`), +23.8 ps into the pulse software copy (`crb_cfr_mem_port`, +20.1 ps in the last layout run) and +5.9 ps into the delay line (one of the three `crb_cfr_cancel` variants); into the capture buffer macros, clock-tree synthesis and repair of `crb_capture` left -96 ps at a macro pin (part A of an earlier run at 15 % utilization, stopped before routing) and no later run has laid it out, **failing** | `make synth`, `make pnr` |
+| layout of every unit of at most 60,000 cells with the units below it (37 units; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC | every unit in scope routed, no violation, positive slack | last run, on revision `3ef5aa1` (the release RTL) with a core sized per unit (45 % standard cell utilization, macros with halo and channel, pins at two-track spacing): 14 of 37 routed with no router violation and positive slack at both corners, among them `crb_cfr_mem_port` with its memory macro; the four largest placed at 48 to 49 % and met setup after clock tree synthesis and global route (`crb_stats` by only +0.045 ps on its saturation counters) but were stopped by hand in global or detailed route, because the loaded machine could not finish them by the deadline; the other 19 were not started, among them `crb_capture`, whose clock tree synthesis in part A of an earlier run at 15 % utilization left -96 ps of hold at a capture buffer macro pin after repair; of the units new in this revision, the band splitter's rail (`crb_band_rail`) routed clean in a run of its own and the splitter (`crb_band_split`) was killed for memory in detailed route (verification chapter); the 13 larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
 
 Revision `1c48bec` was run with `.ci/run` from a fresh clone with an empty HOME on all eight cores of an otherwise idle machine. It passed every target of the test command in 45 min 20 s (214 min of CPU time), and the tests (669 passed, 0 failed), coverage, proofs and mutants in the table above come from that run. The commits after it change documents only. The release 1.0 revision `66d1a1f` passed in 83 min 18 s on six of the eight cores beside other work, and without other load revision `16c8aa7` passed in 24 min 11 s on eight cores. On two cores (`taskset -c 0,1`) `.ci/run` last passed in 64 min 1 s on revision `a72cb94`, and no later revision is timed on two cores (known issues).
 
