@@ -6,4 +6,5 @@ crb_cfr_peak_detect.sv
 crb_cfr_pulse_gen.sv
 crb_cfr_mem_port.sv
 crb_cfr_cancel.sv
+crb_cfr_clip.sv
 crb_cfr_stage.sv

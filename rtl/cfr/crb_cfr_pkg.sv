@@ -26,6 +26,11 @@ package crb_cfr_pkg;
   localparam int CFR_CLIP_LATENCY = 13;
   localparam int CFR_CLIP_MARGIN = 3;
 
+  // active threshold after reset
+  localparam logic [CFR_THRESH_W-1:0] CFR_THRESH_RESET = '1;
+  localparam logic [CFR_POWER_W-1:0] CFR_THRESH_SQUARE_RESET =
+      CFR_POWER_W'(CFR_THRESH_RESET) * CFR_POWER_W'(CFR_THRESH_RESET);
+
   // pulse memories
   localparam int CFR_PAIRS = PULSE_TAPS / LANES;
   localparam int CFR_PAIR_W = $clog2(CFR_PAIRS);
@@ -66,6 +71,15 @@ package crb_cfr_pkg;
     logic dl;
     logic bypass;
   } crb_cfr_ctl_t;
+
+  // stream control and saturation of a beat in the clip
+  typedef struct packed {
+    logic       valid;
+    logic       sym;
+    logic       flip;
+    logic       dl;
+    crb_event_t sat;
+  } crb_cfr_out_ctl_t;
 
   // best candidate of one beat
   typedef struct packed {
