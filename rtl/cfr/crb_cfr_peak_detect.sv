@@ -12,14 +12,13 @@ module crb_cfr_peak_detect
     input  logic                             i_cmp_marker,
     input  logic          [CFR_THRESH_W-1:0] i_thresh,
     input  logic                             i_plan_inflight,
-    output crb_cfr_peak_t                    o_peak
+    output crb_cfr_peak_t                    o_peak,
+    output logic          [CFR_THRESH_W-1:0] o_thresh,
+    output logic          [ CFR_POWER_W-1:0] o_thresh_square
 );
 
   localparam int WINDOW_DEPTH = CFR_BEST_OFFSET;
   localparam int POINT_DEPTH = CFR_CMP_OFFSET - CFR_HALFBAND_LATENCY;
-  localparam logic [CFR_THRESH_W-1:0] THRESH_RESET = '1;
-  localparam logic [CFR_POWER_W-1:0] THRESH_SQUARE_RESET =
-      CFR_POWER_W'(THRESH_RESET) * CFR_POWER_W'(THRESH_RESET);
 
   typedef logic [CFR_POWER_W-1:0] power_t;
   typedef logic [CFR_WINDOW_W-1:0] window_t;
@@ -110,13 +109,16 @@ module crb_cfr_peak_detect
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      thresh_active_r        <= THRESH_RESET;
-      thresh_square_active_r <= THRESH_SQUARE_RESET;
+      thresh_active_r        <= CFR_THRESH_RESET;
+      thresh_square_active_r <= CFR_THRESH_SQUARE_RESET;
     end else begin
       thresh_active_r        <= thresh_use;
       thresh_square_active_r <= thresh_square_use;
     end
   end
+
+  assign o_thresh        = thresh_active_r;
+  assign o_thresh_square = thresh_square_active_r;
 
   // local maxima above the threshold
   logic    [  CFR_POINTS-1:0] candidate;
