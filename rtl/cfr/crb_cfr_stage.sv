@@ -3,7 +3,8 @@ module crb_cfr_stage
   import crb_cfr_pkg::*;
 #(
     parameter int STAGE = 0,
-    parameter int NUM_GENERATORS = 8
+    parameter int NUM_GENERATORS = 8,
+    parameter bit CLIP = 1'b0
 ) (
     input  logic                             i_clk,
     input  logic                             i_rst_n,
@@ -20,13 +21,14 @@ module crb_cfr_stage
     output logic                             o_bank,
     output logic                             o_draining,
     output crb_event_t                       o_sat,
+    output crb_event_t                       o_clip,
     output crb_event_t                       o_peak_det,
     output crb_event_t                       o_peak_drop,
     output logic                             o_drop_valid,
     output crb_drop_rec_t                    o_drop_rec
 );
 
-  localparam int LATENCY = CFR_OUT_OFFSET + 2;
+  localparam int LATENCY = CFR_OUT_OFFSET + 2 + (CLIP ? CFR_CLIP_LATENCY : 0);
 
   // input register, idle while invalid or flushed
   crb_pair_t                       pair_r;
@@ -38,6 +40,8 @@ module crb_cfr_stage
   logic                            out_flip_r;
   logic                            out_dl_r;
   crb_pair_t                       out_sample;
+  crb_event_t                      out_sat;
+  crb_stream_t                     out_stream;
 
   always_ff @(posedge i_clk) begin
     pair_r   <= (i_stream.valid && !i_flush) ? i_stream.sample : '0;
@@ -81,15 +85,17 @@ module crb_cfr_stage
 
   // the cancellation unit registers the sample itself
   always_comb begin
-    o_stream.valid  = out_valid_r;
-    o_stream.sym    = out_sym_r;
-    o_stream.flip   = out_flip_r;
-    o_stream.dl     = out_dl_r;
-    o_stream.sample = out_sample;
+    out_stream.valid  = out_valid_r;
+    out_stream.sym    = out_sym_r;
+    out_stream.flip   = out_flip_r;
+    out_stream.dl     = out_dl_r;
+    out_stream.sample = out_sample;
   end
 
   // peak detection
-  crb_cfr_peak_t peak;
+  crb_cfr_peak_t                    peak;
+  logic          [CFR_THRESH_W-1:0] thresh_active;
+  logic          [ CFR_POWER_W-1:0] thresh_square_active;
 
   crb_cfr_peak_detect u_detect (
       .i_clk          (i_clk),
@@ -102,7 +108,9 @@ module crb_cfr_stage
       .i_cmp_marker   (ctl_r[CFR_CMP_OFFSET].sym && ctl_r[CFR_CMP_OFFSET].flip),
       .i_thresh       (i_thresh),
       .i_plan_inflight(i_plan_inflight),
-      .o_peak         (peak)
+      .o_peak         (peak),
+      .o_thresh       (thresh_active),
+      .o_thresh_square(thresh_square_active)
   );
 
   // software access to the pulse banks
@@ -136,7 +144,7 @@ module crb_cfr_stage
       .i_plan_inflight(i_plan_inflight),
       .i_write        (gen_write),
       .o_sample       (out_sample),
-      .o_sat          (o_sat),
+      .o_sat          (out_sat),
       .o_bank         (o_bank),
       .o_draining     (o_draining),
       .o_plan_done    (o_plan_done),
@@ -145,6 +153,118 @@ module crb_cfr_stage
       .o_drop_valid   (o_drop_valid),
       .o_drop_rec     (o_drop_rec)
   );
+
+  // output clip of the last stage
+  logic [CFR_THRESH_W-1:0] thresh_beat;
+  logic [ CFR_POWER_W-1:0] thresh_square_beat;
+
+  if (CLIP) begin : g_clip
+    // The detector's threshold changes when a marker passes the compare point, and the plan lock
+    // keeps the next marker away until this one reaches the clip, so a copy that follows the
+    // detector at each marker and after each flush holds the threshold of the beat at the clip.
+    logic                                flush_r;
+    logic                                bypass_r;
+    logic             [CFR_THRESH_W-1:0] thresh_copy_r;
+    logic             [ CFR_POWER_W-1:0] thresh_square_copy_r;
+    logic                                apply;
+    logic                                clip_out_valid;
+    crb_cfr_out_ctl_t                    out_ctl_r            [CFR_CLIP_LATENCY];
+    crb_pair_t                           clip_sample;
+    logic             [       LANES-1:0] clipped;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        flush_r <= 1'b0;
+      end else begin
+        flush_r <= i_flush;
+      end
+    end
+
+    always_comb begin
+      if ((out_stream.sym && out_stream.flip) || flush_r) begin
+        thresh_beat        = thresh_active;
+        thresh_square_beat = thresh_square_active;
+      end else begin
+        thresh_beat        = thresh_copy_r;
+        thresh_square_beat = thresh_square_copy_r;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        thresh_copy_r        <= CFR_THRESH_RESET;
+        thresh_square_copy_r <= CFR_THRESH_SQUARE_RESET;
+      end else begin
+        thresh_copy_r        <= thresh_beat;
+        thresh_square_copy_r <= thresh_square_beat;
+      end
+    end
+
+    // bypass of the beat leaving the cancellation
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        bypass_r <= 1'b0;
+      end else begin
+        bypass_r <= ctl_r[CFR_OUT_OFFSET].bypass;
+      end
+    end
+
+    assign apply = out_stream.valid && !bypass_r;
+
+    // stream control and saturation wait for the clip
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        for (int d = 0; d < CFR_CLIP_LATENCY; d++) begin
+          out_ctl_r[d] <= '0;
+        end
+      end else begin
+        out_ctl_r[0].valid <= out_stream.valid;
+        out_ctl_r[0].sym   <= out_stream.sym;
+        out_ctl_r[0].flip  <= out_stream.flip;
+        out_ctl_r[0].dl    <= out_stream.dl;
+        out_ctl_r[0].sat   <= out_sat;
+        for (int d = 1; d < CFR_CLIP_LATENCY; d++) begin
+          out_ctl_r[d] <= out_ctl_r[d-1];
+        end
+      end
+    end
+
+    assign clip_out_valid = out_ctl_r[CFR_CLIP_LATENCY-2].valid && !i_flush && i_rst_n;
+
+    for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+      crb_cfr_clip u_clip (
+          .i_clk          (i_clk),
+          .i_rst_n        (i_rst_n),
+          .i_clear        (i_flush),
+          .i_apply        (apply),
+          .i_sample       (out_stream.sample[lane]),
+          .i_thresh       (thresh_beat),
+          .i_thresh_square(thresh_square_beat),
+          .i_out_valid    (clip_out_valid),
+          .o_sample       (clip_sample[lane]),
+          .o_clipped      (clipped[lane])
+      );
+    end
+
+    always_comb begin
+      o_stream.valid  = out_ctl_r[CFR_CLIP_LATENCY-1].valid;
+      o_stream.sym    = out_ctl_r[CFR_CLIP_LATENCY-1].sym;
+      o_stream.flip   = out_ctl_r[CFR_CLIP_LATENCY-1].flip;
+      o_stream.dl     = out_ctl_r[CFR_CLIP_LATENCY-1].dl;
+      o_stream.sample = clip_sample;
+      o_sat           = out_ctl_r[CFR_CLIP_LATENCY-1].sat;
+      o_clip          = crb_event_t'(clipped[0]) + crb_event_t'(clipped[1]);
+    end
+  end else begin : g_no_clip
+    logic unused_thresh;
+
+    assign thresh_beat        = thresh_active;
+    assign thresh_square_beat = thresh_square_active;
+    assign unused_thresh      = ^{thresh_beat, thresh_square_beat};
+    assign o_stream           = out_stream;
+    assign o_sat              = out_sat;
+    assign o_clip             = '0;
+  end
 
 `ifndef SYNTHESIS
   initial begin
@@ -171,6 +291,33 @@ module crb_cfr_stage
   a_fixed_latency :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || (check_flush_r != '0))
     o_stream.valid == check_valid_r[LATENCY-1]);
+
+  a_clip_count :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (o_clip != '0) |-> (o_stream.valid && (o_clip <= crb_event_t'(LANES))));
+
+  // threshold each beat was compared with, carried from the compare point to the clip
+  if (CLIP) begin : g_check_thresh
+    localparam int THRESH_CHECK_DEPTH = CFR_OUT_OFFSET - CFR_CMP_OFFSET;
+
+    logic [CFR_THRESH_W-1:0] check_thresh_r       [THRESH_CHECK_DEPTH];
+    logic [ CFR_POWER_W-1:0] check_thresh_square_r[THRESH_CHECK_DEPTH];
+
+    always_ff @(posedge i_clk) begin
+      check_thresh_r[0]        <= thresh_active;
+      check_thresh_square_r[0] <= thresh_square_active;
+      for (int d = 1; d < THRESH_CHECK_DEPTH; d++) begin
+        check_thresh_r[d]        <= check_thresh_r[d-1];
+        check_thresh_square_r[d] <= check_thresh_square_r[d-1];
+      end
+    end
+
+    a_clip_thresh :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      out_valid_r |-> ((thresh_beat == check_thresh_r[THRESH_CHECK_DEPTH-1])
+                       && (thresh_square_beat == check_thresh_square_r[THRESH_CHECK_DEPTH-1])))
+    else $error("crb_cfr_stage: clip threshold differs from the compared threshold");
+  end
 `endif
 
 endmodule
