@@ -36,17 +36,33 @@ struct Excess {
   uint16_t magnitude;
 };
 
-Excess excess(int i, int q, uint32_t power, uint32_t thresh) {
-  const int e = clz32(power) >> 1;
-  const uint32_t m = power << (2 * e);
+// steps 1 to 7 of the excess, shared with the output clip
+struct Rsqrt {
+  int e;
+  uint64_t m16;
+  uint64_t y1;
+};
+
+Rsqrt rsqrt(uint32_t power) {
+  Rsqrt r;
+  r.e = clz32(power) >> 1;
+  const uint32_t m = power << (2 * r.e);
   const uint32_t index = m >> 24;
-  const uint64_t m16 = m >> 16;
+  r.m16 = m >> 16;
   const uint64_t y0 = rsqrt_seed(index);
   const uint64_t u = (y0 * y0) >> 15;
-  const uint64_t v = m16 * u;
+  const uint64_t v = r.m16 * u;
   const int64_t diff = (int64_t(3) << 29) - int64_t(v);
   const uint64_t w16 = diff < 0 ? 0 : uint64_t(diff) >> 15;
-  const uint64_t y1 = (y0 * w16) >> 15;
+  r.y1 = (y0 * w16) >> 15;
+  return r;
+}
+
+Excess excess(int i, int q, uint32_t power, uint32_t thresh) {
+  const Rsqrt r = rsqrt(power);
+  const int e = r.e;
+  const uint64_t m16 = r.m16;
+  const uint64_t y1 = r.y1;
   const uint64_t z = uint64_t(thresh) * y1;
   const uint64_t zs = z << e;
   const uint64_t g = zs < (uint64_t(1) << 30) ? (uint64_t(1) << 30) - zs : 0;
@@ -66,8 +82,25 @@ uint32_t power_of(const Iq &v) {
 
 }  // namespace
 
-CfrStageModel::CfrStageModel(int stage, int num_generators)
-    : stage_(stage), generators_(num_generators) {
+Iq CfrStageModel::clip_sample(const Iq &sample, uint16_t thresh, bool *clipped) {
+  if (clipped) *clipped = false;
+  const uint32_t power = power_of(sample);
+  if (uint64_t(power) <= uint64_t(thresh) * thresh) return sample;
+
+  const Rsqrt r = rsqrt(power);
+  const uint64_t zs = (uint64_t(thresh) * r.y1) << r.e;
+  const int64_t h = std::max<int64_t>(0, std::min<int64_t>(32767, int64_t(zs >> 15)) - 3);
+
+  // integer division truncates towards zero, as the clip does
+  Iq out;
+  out.i = int16_t(int64_t(sample.i) * h / 32768);
+  out.q = int16_t(int64_t(sample.q) * h / 32768);
+  if (clipped) *clipped = true;
+  return out;
+}
+
+CfrStageModel::CfrStageModel(int stage, int num_generators, bool clip)
+    : stage_(stage), generators_(num_generators), clip_(clip) {
   if (num_generators < 1 || num_generators > 8) throw std::invalid_argument("CfrStageModel: generators 1 to 8");
   reset();
 }
@@ -218,7 +251,19 @@ Beat CfrStageModel::output(long long clock) {
     }
   }
   if (out.valid) set_bound(clock);
+
+  // saturation is counted before the clip
+  int clipped = 0;
+  for (int lane = 0; lane < 2; ++lane) {
+    bound_.unclipped[lane] = out.sample[lane];
+    if (!clip_ || !bound_.judged[lane]) continue;
+    bool lane_clipped = false;
+    out.sample[lane] = clip_sample(out.sample[lane], state.thresh, &lane_clipped);
+    bound_.clipped[lane] = lane_clipped;
+    if (lane_clipped) ++clipped;
+  }
   events_.sat = saturated;
+  events_.clip = clipped;
   return out;
 }
 
@@ -227,6 +272,7 @@ void CfrStageModel::set_bound(long long clock) {
   const BeatState &state = slot(clock);
   const double lsb = 1.0 / 32768.0;
   const double thresh = state.thresh * lsb;
+  bound_.thresh = state.thresh;
   for (int lane = 0; lane < 2; ++lane) {
     const long long n = 2 * clock + lane;
     const Iq x = state.beat.sample[lane];
@@ -249,6 +295,7 @@ void CfrStageModel::set_bound(long long clock) {
     }
 
     bound_.checked[lane] = true;
+    bound_.judged[lane] = !state.bypass;
     bound_.peak_point[lane] = peak_point;
     bound_.shoulder[lane] = !peak_point && input > thresh;
     if (peak_point) {
@@ -312,7 +359,7 @@ Beat CfrStageModel::step(const Beat &in) {
   events_.draining = false;
   for (const Pulse &pulse : pulses_)
     if (pulse.first_play <= t && t <= pulse.last_play && pulse.bank != bank_) events_.draining = true;
-  const Beat out = output(t - kLatency);
+  const Beat out = output(t - latency());
   pending_events_ = Events{};
 
   if (inflight_ && !inflight_prev_) flipped_ = false;
@@ -356,7 +403,7 @@ Beat CfrStageModel::step(const Beat &in) {
   }
 
   // forget what no output needs any more
-  const long long oldest = 2 * (t - kLatency) - 64;
+  const long long oldest = 2 * (t - latency()) - 64;
   while (!pulses_.empty() && pulses_.front().centre + 64 < oldest) pulses_.pop_front();
 
   ++now_;

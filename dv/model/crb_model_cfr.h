@@ -13,11 +13,13 @@ namespace crb {
 class CfrStageModel {
 public:
   static constexpr int kLatency = 76;
+  static constexpr int kClipLatency = 13;
   static constexpr int kTaps = 128;
   static constexpr int kDetectDelay = 33;
 
   struct Events {
     int sat = 0;
+    int clip = 0;
     int peak_det = 0;
     int peak_drop = 0;
     bool drop_valid = false;
@@ -36,11 +38,21 @@ public:
     bool shoulder[2] = {false, false};
     // threshold plus regrowth, which a shoulder sample can exceed
     double threshold_limit[2] = {0.0, 0.0};
+
+    // output invariant, valid samples of beats with bypass low
+    uint16_t thresh = 0;
+    bool judged[2] = {false, false};
+    Iq unclipped[2];
+    bool clipped[2] = {false, false};
   };
 
-  CfrStageModel(int stage, int num_generators);
+  CfrStageModel(int stage, int num_generators, bool clip = false);
 
-  int latency() const { return kLatency; }
+  int latency() const { return clip_ ? kLatency + kClipLatency : kLatency; }
+  bool clip() const { return clip_; }
+
+  // output clip of one sample, unchanged when its power is at most the threshold squared
+  static Iq clip_sample(const Iq &sample, uint16_t thresh, bool *clipped = nullptr);
   void reset();
 
   void set_thresh(uint16_t thresh) { thresh_in_ = thresh; }
@@ -117,6 +129,7 @@ private:
 
   const int stage_;
   const int generators_;
+  const bool clip_;
 
   uint16_t thresh_in_ = 0;
   CfrConfig config_;

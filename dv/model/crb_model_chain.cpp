@@ -39,6 +39,7 @@ namespace {
 
 // latencies stated in the unit documents, used by the stand-ins only
 constexpr int CFR_STAGE_LATENCY = 76;
+constexpr int CFR_CLIP_LATENCY = 13;
 constexpr int DPD_LATENCY = 18;
 constexpr int OC_LATENCY = 12;
 constexpr int DAC_LATENCY = 1;
@@ -76,6 +77,7 @@ class CfrStageModel {
 public:
   struct Events {
     int sat = 0;
+    int clip = 0;
     int peak_det = 0;
     int peak_drop = 0;
     bool drop_valid = false;
@@ -84,7 +86,7 @@ public:
     bool bank = false;
     bool draining = false;
   };
-  CfrStageModel(int, int) : unit_("CFR stage", CFR_STAGE_LATENCY) {}
+  CfrStageModel(int, int, bool clip) : unit_("CFR stage", CFR_STAGE_LATENCY + (clip ? CFR_CLIP_LATENCY : 0)) {}
   int latency() const { return unit_.latency(); }
   void reset() { unit_.reset(); }
   void set_thresh(uint16_t) {}
@@ -210,7 +212,8 @@ struct ChainUnits {
 
   ChainUnits(int carriers, int stages, int generators, int branches)
       : duc(carriers), dpd(branches) {
-    for (int s = 0; s < stages; ++s) cfr.emplace_back(s, generators);
+    // the last stage clips its output
+    for (int s = 0; s < stages; ++s) cfr.emplace_back(s, generators, s == stages - 1);
   }
 };
 
@@ -358,6 +361,7 @@ void ChainModel::step(const ChainControl &control, const ChainInputs &in) {
     ports.cfr_out[s] = beat;
     const auto &ev = stage.events();
     st.cfr_sat[s] = ev.sat;
+    st.cfr_clip[s] = ev.clip;
     st.peak_det[s] = ev.peak_det;
     st.peak_drop[s] = ev.peak_drop;
     st.drop_valid[s] = ev.drop_valid;

@@ -65,6 +65,7 @@ struct ChainStatus {
   bool underflow[NUM_CARRIERS_MAX] = {};
   int comb_sat = 0;
   int cfr_sat[NUM_STAGES_MAX] = {};
+  int cfr_clip[NUM_STAGES_MAX] = {};
   int peak_det[NUM_STAGES_MAX] = {};
   int peak_drop[NUM_STAGES_MAX] = {};
   bool drop_valid[NUM_STAGES_MAX] = {};
@@ -164,7 +165,7 @@ private:
     CAR_CTRL, CAR_FREQ, CAR_PHASE, CFR_THRESH, CFR_CTRL, DPD_TAP, DPD_TAP_ACTIVE,
     OC_DELAY, OC_GAIN, OC_IQ_I, OC_IQ_Q, OC_DC, OC_RAMP,
     CNT_UNDERFLOW, CNT_COMB_SAT, CNT_DPD_SAT, CNT_OUT_SAT, CNT_DAC_DROP,
-    CNT_CFR_SAT, CNT_PEAK_DET, CNT_PEAK_DROP,
+    CNT_CFR_SAT, CNT_PEAK_DET, CNT_PEAK_DROP, CNT_CFR_CLIP,
     DROPLOG_STATUS, DROPLOG_INDEX, DROPLOG_INFO,
     NONE
   };
@@ -190,6 +191,7 @@ private:
     uint32_t cnt_cfr_sat[NUM_STAGES_MAX] = {};
     uint32_t cnt_peak_det[NUM_STAGES_MAX] = {};
     uint32_t cnt_peak_drop[NUM_STAGES_MAX] = {};
+    uint32_t cnt_cfr_clip[NUM_STAGES_MAX] = {};
     DropRecord drop_log[DROP_LOG_DEPTH];
     int drop_count = 0;
     bool drop_overflow = false;

@@ -17,6 +17,7 @@
 #include "../../sw/crb_dfe_regs.h"
 #include "crb_duc_tables.h"
 #include "crb_model_band.h"
+#include "crb_model_cfr.h"
 #include "crb_model_dpd.h"
 #include "crb_model_duc.h"
 #include "crb_model_rf.h"
@@ -1694,11 +1695,144 @@ void test_chain_latency(const Sizes &sizes) {
   }
   // the DAC port adds its one clock after the conditioner
   const int64_t latency = marked + 1 - strobe;
-  const int64_t expect = 301 - 76 * (NUM_STAGES_MAX - sizes.stages);
+  // interface latency table: the last CFR stage carries the output clip
+  const int64_t expect = 24 + 76 * (sizes.stages - 1) + 89 + 18 + 18 + 12 + 1;
   check(marked >= 0 && latency == expect && compared > 1000 && differ == 0,
         format("chain %d stages: strobe to DAC port, actuator input 18 clocks after the last CFR stage", sizes.stages),
         format("L = %lld (expected %lld), %d valid beats compared, %d differ", static_cast<long long>(latency),
                static_cast<long long>(expect), compared, differ));
+}
+
+// clip arithmetic against its own rules: below the threshold after a clip, close to it, and
+// untouched at or under it
+void test_cfr_clip_arithmetic() {
+  std::mt19937_64 rng(41);
+  std::uniform_int_distribution<int> part(-32768, 32767);
+  const uint16_t edges[] = {0, 1, 2, 3, 100, 9000, 13723, 23170, 32767, 32768, 46340, 46341, 50000, 65535};
+  const Iq corners[] = {{-32768, -32768}, {-32768, 0}, {0, -32768}, {32767, -32768}, {32767, 32767},
+                        {-32768, 32767}, {1, 0}, {0, -1}, {1, 1}};
+  long long samples = 0, clipped = 0, wrong = 0;
+  double worst_under = 0.0;
+  auto judge = [&](const Iq &x, uint16_t thresh) {
+    bool was_clipped = false;
+    const Iq y = CfrStageModel::clip_sample(x, thresh, &was_clipped);
+    const uint64_t before = uint64_t(int64_t(x.i) * x.i + int64_t(x.q) * x.q);
+    const uint64_t after = uint64_t(int64_t(y.i) * y.i + int64_t(y.q) * y.q);
+    const uint64_t limit = uint64_t(thresh) * thresh;
+    ++samples;
+    if (before <= limit) {
+      wrong += was_clipped || y != x;
+      return;
+    }
+    ++clipped;
+    const bool towards_zero = std::abs(int(y.i)) <= std::abs(int(x.i)) && std::abs(int(y.q)) <= std::abs(int(x.q)) &&
+                              (y.i == 0 || (y.i > 0) == (x.i > 0)) && (y.q == 0 || (y.q > 0) == (x.q > 0));
+    // a threshold of 0 can only give zero, which is not under it
+    const bool under = thresh == 0 ? y == Iq{} : after < limit;
+    wrong += !was_clipped || !under || !towards_zero || thresh >= 46341;
+    if (thresh > 0) worst_under = std::max(worst_under, thresh - std::sqrt(double(after)));
+  };
+  for (uint16_t thresh : edges) {
+    for (const Iq &x : corners) judge(x, thresh);
+    for (int k = 0; k < 20000; ++k) judge(Iq{int16_t(part(rng)), int16_t(part(rng))}, thresh);
+  }
+  // exactly at and just above the threshold, and around it in magnitude
+  for (int k = 0; k < 200000; ++k) {
+    const uint16_t thresh = uint16_t(1 + rng() % 46340);
+    const double angle = (rng() % 100000) * 2.0 * M_PI / 100000.0;
+    const double radius = thresh + (int(rng() % 41) - 20);
+    const long long i = std::llround(radius * std::cos(angle)), q = std::llround(radius * std::sin(angle));
+    if (i < -32768 || i > 32767 || q < -32768 || q > 32767) continue;
+    judge(Iq{int16_t(i), int16_t(q)}, thresh);
+  }
+  judge(Iq{20000, 0}, 20000);
+  judge(Iq{20000, 1}, 20000);
+  judge(Iq{-12000, 16000}, 20000);
+  check(wrong == 0 && clipped > 0,
+        "cfr clip: clipped samples under the threshold towards zero, none at or under it or at 46341 and above",
+        format("%lld samples, %lld clipped, %lld wrong, clipped samples at most %.2f LSB under the threshold",
+               samples, clipped, wrong, worst_under));
+}
+
+// the clip stage is the plain stage followed by the clip, 13 clocks later
+void test_cfr_clip_stage() {
+  CfrStageModel plain(2, 2), clipping(2, 2, true);
+  const int latency = clipping.latency();
+  bool ok = plain.latency() == 76 && latency == 89 && latency == plain.latency() + CfrStageModel::kClipLatency;
+  std::mt19937_64 rng(43);
+  std::normal_distribution<double> normal(0.0, 4000.0);
+  const uint16_t thresh = 9000;
+  const int marker = 140;
+  std::deque<std::pair<Beat, CfrStageModel::Events>> delayed;
+  std::vector<bool> bypass_of;
+  const int flush_from = 12000, flush_to = 12002;
+  long long compared = 0, clipped = 0, differ = 0, saturated_and_clipped = 0;
+  CfrConfig cfg{false, 8};
+  for (int t = 0; t < 20000; ++t) {
+    // a windowed sinc pulse into the shadow bank, which the marker makes active
+    MemReq req;
+    if (t < 128) {
+      const double x = (t - 64) / 2.5;
+      const double value = (t == 64 ? 1.0 : std::sin(M_PI * x) / (M_PI * x)) * (0.5 + 0.5 * std::cos(M_PI * (t - 64) / 64.0));
+      req.valid = req.write = true;
+      req.addr = uint32_t(t);
+      req.wdata = pack_iq(Iq{int16_t(saturate(std::llround(32767.0 * value), 16)), 0});
+    }
+    Beat in;
+    in.valid = t > 200 && rng() % 31 != 0;
+    for (auto &x : in.sample) {
+      const double scale = (t % 400) < 20 ? 6.0 : 1.0;
+      x.i = int16_t(saturate(std::llround(scale * normal(rng)), 16));
+      x.q = int16_t(saturate(std::llround(scale * normal(rng)), 16));
+    }
+    in.valid = in.valid || t == marker;
+    in.sym = in.flip = t == marker;
+    if (t % 997 == 0) cfg.bypass = !cfg.bypass;
+    for (CfrStageModel *stage : {&plain, &clipping}) {
+      stage->set_thresh(thresh);
+      stage->set_config(cfg);
+      stage->set_plan(t > marker - 5 && t < marker + 40, t > marker - 5 && t < marker + 40);
+      stage->set_flush(t >= flush_from && t <= flush_to);
+      stage->mem_access(req);
+    }
+    bypass_of.push_back(cfg.bypass);
+    const Beat early = plain.step(in);
+    delayed.emplace_back(early, plain.events());
+    const Beat late = clipping.step(in);
+    const CfrStageModel::Events &events = clipping.events();
+    if (delayed.size() <= size_t(CfrStageModel::kClipLatency)) continue;
+    const Beat want = delayed.front().first;
+    const CfrStageModel::Events want_events = delayed.front().second;
+    delayed.pop_front();
+    if (t < latency) continue;
+
+    // the beats that left the plain stage in the 13 clocks before a flush are still in the clip
+    const long long source = t - latency;
+    Beat expect = want;
+    int expect_sat = want_events.sat;
+    if (source > flush_from - latency && source <= flush_to) {
+      expect = Beat{};
+      expect_sat = 0;
+    }
+    const bool judged = expect.valid && !bypass_of[source];
+    int count = 0;
+    for (int lane = 0; lane < 2 && judged; ++lane) {
+      bool lane_clipped = false;
+      expect.sample[lane] = CfrStageModel::clip_sample(want.sample[lane], clipping.bound().thresh, &lane_clipped);
+      count += lane_clipped;
+    }
+    differ += late.valid != expect.valid || late.sample[0] != expect.sample[0] || late.sample[1] != expect.sample[1] ||
+              events.clip != count || events.sat != expect_sat || plain.events().clip != 0 ||
+              clipping.bound().judged[0] != judged || (judged && clipping.bound().thresh != thresh);
+    compared += late.valid;
+    clipped += events.clip;
+    saturated_and_clipped += events.clip && events.sat;
+  }
+  ok = ok && differ == 0 && compared > 10000 && clipped > 0;
+  check(ok, "cfr clip: the clip stage equals the plain stage clipped 13 clocks later, sat counted before the clip",
+        format("latency %d and %d, %lld valid beats, %lld clipped samples, %lld beats saturated and clipped, "
+               "%lld differ",
+               plain.latency(), latency, compared, clipped, saturated_and_clipped, differ));
 }
 
 }  // namespace
@@ -1747,6 +1881,8 @@ int main(int argc, char **argv) {
       {"tap registers", test_tap_registers},
       {"chain latency shipped", [] { test_chain_latency(Sizes{}); }},
       {"chain latency one stage", [] { test_chain_latency(Sizes{1, 1, 1, 1, 1}); }},
+      {"cfr clip arithmetic", test_cfr_clip_arithmetic},
+      {"cfr clip stage", test_cfr_clip_stage},
   };
   for (const auto &test : tests) {
     try {

@@ -40,7 +40,7 @@ Every unit model has a constructor with the unit's build parameters, `int latenc
 
 | class | constructor | setters | `Events` fields |
 |---|---|---|---|
-| `CfrStageModel` | `(int stage, int num_generators)` | `set_thresh(uint16_t)`, `set_config(const CfrConfig &)`, `set_plan(bool inflight, bool lock)` | `sat`, `peak_det`, `peak_drop`, `drop_valid`, `drop` (`DropRecord`), `plan_done`, `bank`, `draining` |
+| `CfrStageModel` | `(int stage, int num_generators, bool clip = false)` | `set_thresh(uint16_t)`, `set_config(const CfrConfig &)`, `set_plan(bool inflight, bool lock)` | `sat`, `clip`, `peak_det`, `peak_drop`, `drop_valid`, `drop` (`DropRecord`), `plan_done`, `bank`, `draining` |
 | `BandSplitModel` | `()` | none | none |
 | `DpdActuatorModel` | `(int num_branches)` | `set_bypass(bool)`, `set_tap(int branch, const DpdTap &)`, `set_swap_req(bool)` | `sat`, `swap_pending`, `swap_done`, `bank`, `tap_active[12]` (`DpdTap`) |
 | `OutCondModel` | `()` | `set_config(const OcConfig &)`, `set_trip(bool)` | `sat`, `gate_open` |
@@ -48,6 +48,8 @@ Every unit model has a constructor with the unit's build parameters, `int latenc
 | `DucModel` | `(int num_carriers)` | `set_slot(bool start, bool sym, bool dl)`, `set_carrier(int k, const CarrierConfig &)`, `set_plan(bool armed, bool inflight)`, `set_input(int k, bool tvalid, uint32_t tdata)` | `tready[4]`, `underflow[4]`, `comb_sat`, `plan_taken` |
 
 `BandSplitModel::step()` returns a `SplitBeat`, the delayed beat with u_A in `band_a` and u_B in `band_b`, and `DpdActuatorModel::step()` takes it. The actuator's `step(const Beat &)` feeds zero bands, which gives the same output whenever every branch uses u and |u|. The splitter returns zero samples and bands for a beat whose `valid` is low, because the actuator, the statistics and the protection unit count such samples as zero. The RTL need not drive them, so a comparison of the split stream checks them only in valid beats. `DpdActuatorModel::set_tap()` throws for a signal source of 3, which the registers refuse.
+
+`ChainModel` builds its last CFR stage with the clip, so that stage's `latency()` is 89 (`kLatency` + `kClipLatency`) and the others' 76. `clip_sample()` is the clip of one sample, for testbenches that judge the arithmetic on their own. `bound()` describes the beat on `o_stream` in the clock of the last `step()`: the output bound of the stage's arithmetic (`checked`, `limit`, `peak_point`, `shoulder`, `threshold_limit`), which for a clip stage applies to the samples before the clip, and the output invariant of a clip stage (`thresh` of the beat, `judged` for a valid sample of a beat with bypass low, `unclipped` and `clipped` for each sample).
 
 The pulse bus of `CfrStageModel` carries the tap number (0 to 127) of the stage's shadow bank, because the chain decodes the stage. The LUT bus of `DpdActuatorModel` carries the branch in `addr[11:8]` and the entry in `addr[7:0]`. `DacPortModel::step()` returns the beat held on the port, so its `tdata` and `tvalid` are also in `events()`.
 
@@ -109,7 +111,9 @@ Every unit of a chain has its model in the tree, so no stand-in is built. A unit
 | actuator default | branches at u and \|u\| give the same output bits with the bands as without |
 | actuator sources | twelve branches with every pair of source and index, before and after a swap that changes all four fields, within 0.5 LSB of the twin from the swap beat on, and `tap_active` after the swap |
 | tap registers | the field positions against `sw/crb_dfe_regs.h`, SOURCE and INDEX of CRB_CH_DPD_TAP and CRB_ADAPT_TAP written and read, SOURCE 3 and LAG 3 refused, and the fields in CRB_CH_DPD_TAP_ACTIVE after a software swap |
-| chain latency | strobe to DAC port of 301 clocks with three CFR stages and 149 with one, and `dpd_in` equal to the last CFR stage output 18 clocks earlier |
+| chain latency | strobe to DAC port of 314 clocks with three CFR stages and 162 with one, and `dpd_in` equal to the last CFR stage output 18 clocks earlier |
+| cfr clip arithmetic | the output clip on random samples, full-scale corners and samples within 20 LSB of the threshold, for thresholds from 0 to 65535: a sample at or under the threshold unchanged, a clipped one under it and moved towards zero, nothing clipped at 46341 and above, and the largest distance under the threshold printed |
+| cfr clip stage | a clip stage against a plain stage on the same input with flushes, bypass and a plan marker: the same output 13 clocks later with the clip applied to the judged samples, `clip` and `sat` events, the threshold of each beat |
 
 ## Upconverter plan rules
 
