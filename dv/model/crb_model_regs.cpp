@@ -149,9 +149,10 @@ RegModel::Target RegModel::decode(uint16_t addr) const {
   if (off >= 0x1a0u && off < 0x1d0u) {
     const int s = (off - 0x1a0u) >> 4;
     const int reg = (off >> 2) & 3;
-    if (s < sizes_.stages && reg < 3) {
+    if (s < sizes_.stages) {
+      static const Kind kinds[4] = {Kind::CNT_CFR_SAT, Kind::CNT_PEAK_DET, Kind::CNT_PEAK_DROP, Kind::CNT_CFR_CLIP};
       t.index = s;
-      t.kind = reg == 0 ? Kind::CNT_CFR_SAT : reg == 1 ? Kind::CNT_PEAK_DET : Kind::CNT_PEAK_DROP;
+      t.kind = kinds[reg];
     }
     return t;
   }
@@ -347,6 +348,7 @@ uint32_t RegModel::read(const Target &t, uint32_t *rmask) const {
     case Kind::CNT_CFR_SAT: return ch.cnt_cfr_sat[t.index];
     case Kind::CNT_PEAK_DET: return ch.cnt_peak_det[t.index];
     case Kind::CNT_PEAK_DROP: return ch.cnt_peak_drop[t.index];
+    case Kind::CNT_CFR_CLIP: return ch.cnt_cfr_clip[t.index];
     case Kind::DROPLOG_STATUS:
       return uint32_t(ch.drop_count) | (ch.drop_overflow ? CRB_DROPLOG_OVERFLOW : 0u);
     case Kind::DROPLOG_INDEX:
@@ -437,6 +439,7 @@ void RegModel::apply_write(const Target &t, uint32_t data, uint32_t byte_mask) {
     case Kind::CNT_CFR_SAT:
     case Kind::CNT_PEAK_DET:
     case Kind::CNT_PEAK_DROP:
+    case Kind::CNT_CFR_CLIP:
     case Kind::DROPLOG_STATUS: return;
     default: break;
   }
@@ -481,6 +484,7 @@ void RegModel::apply_events(int chain, const ChainStatus &st, bool release, cons
     count(ch.cnt_cfr_sat[s], st.cfr_sat[s], Kind::CNT_CFR_SAT, s);
     count(ch.cnt_peak_det[s], st.peak_det[s], Kind::CNT_PEAK_DET, s);
     count(ch.cnt_peak_drop[s], st.peak_drop[s], Kind::CNT_PEAK_DROP, s);
+    count(ch.cnt_cfr_clip[s], st.cfr_clip[s], Kind::CNT_CFR_CLIP, s);
     if (st.cfr_sat[s]) set |= CRB_CH_IRQ_CFR_SAT;
     if (st.peak_drop[s]) set |= CRB_CH_IRQ_PEAK_DROP;
     if (!st.drop_valid[s]) continue;
@@ -678,6 +682,7 @@ std::vector<RegModel::RegInfo> RegModel::register_list() const {
       add_chain(CRB_CH_CNT_CFR_SAT(s), "CNT_CFR_SAT", s);
       add_chain(CRB_CH_CNT_PEAK_DET(s), "CNT_PEAK_DET", s);
       add_chain(CRB_CH_CNT_PEAK_DROP(s), "CNT_PEAK_DROP", s);
+      add_chain(CRB_CH_CNT_CFR_CLIP(s), "CNT_CFR_CLIP", s);
     }
     add_chain(CRB_CH_DROPLOG_STATUS, "DROPLOG_STATUS", -1);
   }

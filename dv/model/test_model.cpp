@@ -1835,6 +1835,49 @@ void test_cfr_clip_stage() {
                plain.latency(), latency, compared, clipped, saturated_and_clipped, differ));
 }
 
+// only the last stage clips, and CRB_CH_CNT_CFR_CLIP counts its clip events
+void test_cfr_clip_counter(const Sizes &sizes) {
+  DfeModel model(sizes);
+  const uint16_t chain = uint16_t(CRB_CHAIN_BASE(0));
+  std::vector<ApbReq> writes = {{true, true, uint16_t(chain + CRB_CH_CAR_CTRL(0)), (0x4000u << 16) | 1u, 0xf},
+                                {true, true, uint16_t(chain + CRB_CH_CAR_FREQ(0)), freq_word(23.0e6), 0xf}};
+  for (int s = 0; s < sizes.stages; ++s) {
+    writes.push_back({true, true, uint16_t(chain + CRB_CH_CFR_THRESH(s)), 3000u, 0xf});
+    writes.push_back({true, true, uint16_t(chain + CRB_CH_CFR_CTRL(s)), 8u, 0xf});
+  }
+  writes.push_back({true, true, uint16_t(chain + CRB_CH_PLAN_ARM), CRB_CH_PLAN_ARM_ARM, 0xf});
+  DfeInputs in;
+  in.tdd_dl_en = true;
+  std::mt19937 rng(47);
+  std::uniform_int_distribution<int> part(-12000, 12000);
+  const int64_t total = 3000;
+  long long events[NUM_STAGES_MAX] = {};
+  bool refused = false;
+  for (int64_t t = 0; t < total; t++) {
+    in.symbol_strobe = t == 40;
+    in.apb = t < int64_t(writes.size()) ? writes[t] : ApbReq{};
+    in.car_tvalid[0][0] = true;
+    in.car_tdata[0][0] = pack_iq(Iq{int16_t(part(rng)), int16_t(part(rng))});
+    refused = model.step(in).apb.slverr || refused;
+    // the register file registers the events once, so the last clock is not counted yet
+    if (t < total - 1)
+      for (int s = 0; s < sizes.stages; ++s) events[s] += model.chain(0).status().cfr_clip[s];
+  }
+  bool ok = !refused;
+  std::string detail;
+  for (int s = 0; s < sizes.stages; ++s) {
+    uint32_t value = 0;
+    const bool mapped = model.regs().peek(uint16_t(chain + CRB_CH_CNT_CFR_CLIP(s)), &value);
+    const bool last = s == sizes.stages - 1;
+    ok = ok && mapped && value == uint32_t(events[s]) && (last ? value > 0 : value == 0);
+    detail += format("%sstage %d: %u counted, %lld events", s ? ", " : "", s, value, events[s]);
+  }
+  uint32_t beyond = 0;
+  const bool unmapped = !model.regs().peek(uint16_t(chain + CRB_CH_CNT_CFR_CLIP(sizes.stages)), &beyond);
+  ok = ok && (sizes.stages == NUM_STAGES_MAX || unmapped);
+  check(ok, format("cfr clip: %d stages, CRB_CH_CNT_CFR_CLIP counts the last stage only", sizes.stages), detail);
+}
+
 }  // namespace
 
 int main(int argc, char **argv) {
@@ -1883,6 +1926,8 @@ int main(int argc, char **argv) {
       {"chain latency one stage", [] { test_chain_latency(Sizes{1, 1, 1, 1, 1}); }},
       {"cfr clip arithmetic", test_cfr_clip_arithmetic},
       {"cfr clip stage", test_cfr_clip_stage},
+      {"cfr clip counter reduced", [] { test_cfr_clip_counter(Sizes{2, 2, 3, 2, 2}); }},
+      {"cfr clip counter one stage", [] { test_cfr_clip_counter(Sizes{1, 1, 1, 1, 1}); }},
   };
   for (const auto &test : tests) {
     try {

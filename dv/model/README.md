@@ -114,6 +114,7 @@ Every unit of a chain has its model in the tree, so no stand-in is built. A unit
 | chain latency | strobe to DAC port of 314 clocks with three CFR stages and 162 with one, and `dpd_in` equal to the last CFR stage output 18 clocks earlier |
 | cfr clip arithmetic | the output clip on random samples, full-scale corners and samples within 20 LSB of the threshold, for thresholds from 0 to 65535: a sample at or under the threshold unchanged, a clipped one under it and moved towards zero, nothing clipped at 46341 and above, and the largest distance under the threshold printed |
 | cfr clip stage | a clip stage against a plain stage on the same input with flushes, bypass and a plan marker: the same output 13 clocks later with the clip applied to the judged samples, `clip` and `sat` events, the threshold of each beat |
+| cfr clip counter | CRB_CH_CNT_CFR_CLIP of every stage on a chain with three stages and with one, equal to the last stage's clip events and 0 for the other stages |
 
 ## Upconverter plan rules
 
