@@ -118,6 +118,15 @@ std::vector<cplx> FloatCfrStage::run(const std::vector<cplx> &in) {
       if (n >= 0 && n < count) out[n] -= peak.excess * pulse_[k];
     }
   }
+
+  if (clip_) {
+    for (cplx &value : out) {
+      const double magnitude = std::abs(value);
+      if (magnitude <= threshold_) continue;
+      value *= threshold_ / magnitude;
+      ++stats_.clipped;
+    }
+  }
   return out;
 }
 

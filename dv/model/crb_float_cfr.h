@@ -13,6 +13,7 @@ struct FloatCfrStats {
   long long detected = 0;
   long long allocated = 0;
   long long dropped = 0;
+  long long clipped = 0;
 };
 
 // ideal peak cancellation with the stage structure of the hardware
@@ -27,6 +28,8 @@ public:
   void set_generators(int count) { generators_ = count; }
   void set_pulse(const std::vector<cplx> &pulse) { pulse_ = pulse; }
   void set_half_band(const std::vector<double> &one_side) { half_band_ = one_side; }
+  // output clip of the last stage, a sample above the threshold is scaled down to it
+  void set_clip(bool clip) { clip_ = clip; }
 
   std::vector<cplx> run(const std::vector<cplx> &in);
   const FloatCfrStats &stats() const { return stats_; }
@@ -43,6 +46,7 @@ private:
   double threshold_ = 1.0;
   int window_ = 8;
   int generators_ = 8;
+  bool clip_ = false;
   std::vector<cplx> pulse_;
   std::vector<double> half_band_;
   FloatCfrStats stats_;

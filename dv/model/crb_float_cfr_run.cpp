@@ -75,10 +75,11 @@ int main(int argc, char **argv) {
     stage.set_window(window);
     stage.set_generators(generators);
     stage.set_pulse(pulse);
+    stage.set_clip(s + 1 == thresholds.size());
     signal = stage.run(signal);
     const crb::FloatCfrStats &stats = stage.stats();
-    std::printf("%s{\"detected\": %lld, \"allocated\": %lld, \"dropped\": %lld}", s ? ", " : "",
-                stats.detected, stats.allocated, stats.dropped);
+    std::printf("%s{\"detected\": %lld, \"allocated\": %lld, \"dropped\": %lld, \"clipped\": %lld}",
+                s ? ", " : "", stats.detected, stats.allocated, stats.dropped, stats.clipped);
   }
   std::printf("]}\n");
 
@@ -87,19 +88,19 @@ int main(int argc, char **argv) {
     std::perror(out_path);
     return 1;
   }
-  long long clipped = 0;
+  long long saturated = 0;
   for (const crb::cplx &value : signal) {
     int16_t out[2];
     const double parts[2] = {value.real(), value.imag()};
     for (int p = 0; p < 2; ++p) {
       double rounded = std::floor(parts[p] + 0.5);
-      if (rounded > 32767 || rounded < -32768) ++clipped;
+      if (rounded > 32767 || rounded < -32768) ++saturated;
       rounded = std::fmin(32767.0, std::fmax(-32768.0, rounded));
       out[p] = int16_t(rounded);
     }
     std::fwrite(out, sizeof(int16_t), 2, file);
   }
   std::fclose(file);
-  if (clipped) std::fprintf(stderr, "crb_float_cfr_run: %lld values clipped\n", clipped);
+  if (saturated) std::fprintf(stderr, "crb_float_cfr_run: %lld values saturated\n", saturated);
   return 0;
 }

@@ -3,7 +3,7 @@ MODEL_BUILD := $(BUILD)/model
 MODEL_CXX ?= g++
 PYTHON ?= python3
 MODEL_CXXFLAGS ?= -O2 -std=c++17 -Wall -Wextra
-MODEL_SRCS := $(wildcard $(MODEL_DIR)/crb_model_*.cpp)
+MODEL_SRCS := $(wildcard $(MODEL_DIR)/crb_model_*.cpp) $(MODEL_DIR)/crb_float_cfr.cpp
 MODEL_HDRS := $(wildcard $(MODEL_DIR)/*.h)
 
 .PHONY: model-test

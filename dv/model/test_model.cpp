@@ -17,6 +17,7 @@
 #include "../../sw/crb_dfe_regs.h"
 #include "crb_duc_tables.h"
 #include "crb_model_band.h"
+#include "crb_float_cfr.h"
 #include "crb_model_cfr.h"
 #include "crb_model_dpd.h"
 #include "crb_model_duc.h"
@@ -1835,6 +1836,45 @@ void test_cfr_clip_stage() {
                plain.latency(), latency, compared, clipped, saturated_and_clipped, differ));
 }
 
+// the twin's clip scales every sample above the threshold down to it and leaves the rest
+void test_cfr_twin_clip() {
+  std::mt19937_64 rng(53);
+  std::normal_distribution<double> normal(0.0, 3000.0);
+  std::vector<cplx> in(20000);
+  for (auto &x : in) x = cplx(normal(rng), normal(rng));
+  std::vector<cplx> pulse(FloatCfrStage::kTaps);
+  for (int k = 0; k < FloatCfrStage::kTaps; ++k) {
+    const double x = (k - FloatCfrStage::kCentreTap) / 2.5;
+    pulse[k] = k == FloatCfrStage::kCentreTap ? 1.0 : std::sin(M_PI * x) / (M_PI * x);
+  }
+  const double thresh = 7000.0;
+  FloatCfrStage plain, clipping;
+  for (FloatCfrStage *stage : {&plain, &clipping}) {
+    stage->set_threshold(thresh);
+    stage->set_window(8);
+    stage->set_generators(2);
+    stage->set_pulse(pulse);
+  }
+  clipping.set_clip(true);
+  const std::vector<cplx> before = plain.run(in);
+  const std::vector<cplx> after = clipping.run(in);
+  long long above = 0, differ = 0;
+  for (size_t n = 0; n < in.size(); ++n) {
+    const double magnitude = std::abs(before[n]);
+    if (magnitude > thresh) {
+      ++above;
+      differ += std::abs(std::abs(after[n]) - thresh) > 1e-9 || std::abs(std::arg(after[n] / before[n])) > 1e-12;
+    } else {
+      differ += after[n] != before[n];
+    }
+  }
+  check(differ == 0 && above > 0 && clipping.stats().clipped == above && plain.stats().clipped == 0 &&
+            clipping.stats().dropped > 0,
+        "cfr twin: the clip scales every sample above the threshold to it and counts it",
+        format("%lld samples above the threshold before the clip, %lld counted, %lld dropped peaks, %lld differ",
+               above, clipping.stats().clipped, clipping.stats().dropped, differ));
+}
+
 // only the last stage clips, and CRB_CH_CNT_CFR_CLIP counts its clip events
 void test_cfr_clip_counter(const Sizes &sizes) {
   DfeModel model(sizes);
@@ -1926,6 +1966,7 @@ int main(int argc, char **argv) {
       {"chain latency one stage", [] { test_chain_latency(Sizes{1, 1, 1, 1, 1}); }},
       {"cfr clip arithmetic", test_cfr_clip_arithmetic},
       {"cfr clip stage", test_cfr_clip_stage},
+      {"cfr twin clip", test_cfr_twin_clip},
       {"cfr clip counter reduced", [] { test_cfr_clip_counter(Sizes{2, 2, 3, 2, 2}); }},
       {"cfr clip counter one stage", [] { test_cfr_clip_counter(Sizes{1, 1, 1, 1, 1}); }},
   };

@@ -20,7 +20,7 @@ The reference model is a C++ transaction-level model of Crabapple-DFE, written f
 | `crb_model_accum.{h,cpp}`, `crb_model_solver.{h,cpp}` | bit-exact models of the correlation accumulator and the solver, with their own unit testbenches |
 | `crb_model_stats.{h,cpp}` | `StatsModel` (`crb_stats`, block 0xC000) and `ProtectModel` (`crb_protect`, block 0xD000) |
 | `crb_float_adapt.{h,cpp}` | `AdaptFloatModel`, the floating-point twin of the fit and of the alignment estimate, used by the alignment tests as an independent delay and gain |
-| `crb_float_cfr.{h,cpp}`, `crb_float_cfr_run.cpp` | `FloatCfrStage`, the floating-point twin of a CFR stage, and the command-line tool that `make cfr-target`, `make cfr-bound` and `make cfr-sweep` build from it |
+| `crb_float_cfr.{h,cpp}`, `crb_float_cfr_run.cpp` | `FloatCfrStage`, the floating-point twin of a CFR stage, and the command-line tool that `make cfr-target`, `make cfr-bound` and `make cfr-sweep` build from it. The tool clips the output of its last stage, scaling every sample above that stage's threshold down to it, and prints the clipped samples of each stage |
 | `crb_model_rf.{h,cpp}` | testbench models of the PA (`PaModel`, and `WienerPaModel` for the Wiener-Hammerstein PA), the observation loop (`ObsLoop`), the RF switch (`RfSwitch`), the observation ADC (`ObsAdc`) and all of them together (`ObsFrontEnd`) |
 | `crb_model_top.{h,cpp}` | `DfeModel` (`crb_dfe_top`) |
 | `test_model.cpp` | self-test of the model, run by `make model-test` |
@@ -87,7 +87,7 @@ Every unit of a chain has its model in the tree, so no stand-in is built. A unit
 
 ## Self-test
 
-`make model-test` builds `test_model.cpp` with every `crb_model_*.cpp` and runs checks that need no RTL:
+`make model-test` builds `test_model.cpp` with every `crb_model_*.cpp` and `crb_float_cfr.cpp` and runs checks that need no RTL:
 
 | check | compares |
 |---|---|
@@ -114,6 +114,7 @@ Every unit of a chain has its model in the tree, so no stand-in is built. A unit
 | chain latency | strobe to DAC port of 314 clocks with three CFR stages and 162 with one, and `dpd_in` equal to the last CFR stage output 18 clocks earlier |
 | cfr clip arithmetic | the output clip on random samples, full-scale corners and samples within 20 LSB of the threshold, for thresholds from 0 to 65535: a sample at or under the threshold unchanged, a clipped one under it and moved towards zero, nothing clipped at 46341 and above, and the largest distance under the threshold printed |
 | cfr clip stage | a clip stage against a plain stage on the same input with flushes, bypass and a plan marker: the same output 13 clocks later with the clip applied to the judged samples, `clip` and `sat` events, the threshold of each beat |
+| cfr twin clip | the twin's clip against the same stage without it: every sample above the threshold scaled to it with its phase kept and counted, every other sample unchanged |
 | cfr clip counter | CRB_CH_CNT_CFR_CLIP of every stage on a chain with three stages and with one, equal to the last stage's clip events and 0 for the other stages |
 
 ## Upconverter plan rules
