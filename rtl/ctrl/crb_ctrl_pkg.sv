@@ -68,7 +68,8 @@ package crb_ctrl_pkg;
   localparam int CNT_CFR_SAT = 0;
   localparam int CNT_PEAK_DET = 1;
   localparam int CNT_PEAK_DROP = 2;
-  localparam int NUM_STAGE_COUNTERS = 3;
+  localparam int CNT_CFR_CLIP = 3;
+  localparam int NUM_STAGE_COUNTERS = 4;
 
   // chain interrupt bits
   localparam int IRQ_DAC_DROP = 4;

@@ -47,6 +47,7 @@ module crb_regs_chain
     input logic          i_underflow [NUM_CARRIERS],
     input crb_event_t    i_comb_sat,
     input crb_event_t    i_cfr_sat   [  NUM_STAGES],
+    input crb_event_t    i_cfr_clip  [  NUM_STAGES],
     input crb_event_t    i_peak_det  [  NUM_STAGES],
     input crb_event_t    i_peak_drop [  NUM_STAGES],
     input logic          i_drop_valid[  NUM_STAGES],
@@ -507,6 +508,7 @@ module crb_regs_chain
         stage_event_r[s][CNT_CFR_SAT]   <= i_cfr_sat[s];
         stage_event_r[s][CNT_PEAK_DET]  <= i_peak_det[s];
         stage_event_r[s][CNT_PEAK_DROP] <= i_peak_drop[s];
+        stage_event_r[s][CNT_CFR_CLIP]  <= i_cfr_clip[s];
       end
       swap_done_r <= i_swap_done;
     end
