@@ -114,6 +114,7 @@ module crb_dfe_top
   logic                                underflow     [NUM_CHAINS] [NUM_CARRIERS];
   crb_event_t                          comb_sat      [NUM_CHAINS];
   crb_event_t                          cfr_sat       [NUM_CHAINS] [  NUM_STAGES];
+  crb_event_t                          cfr_clip      [NUM_CHAINS] [  NUM_STAGES];
   crb_event_t                          peak_det      [NUM_CHAINS] [  NUM_STAGES];
   crb_event_t                          peak_drop     [NUM_CHAINS] [  NUM_STAGES];
   logic                                drop_valid    [NUM_CHAINS] [  NUM_STAGES];
@@ -221,6 +222,7 @@ module crb_dfe_top
       .i_underflow     (underflow),
       .i_comb_sat      (comb_sat),
       .i_cfr_sat       (cfr_sat),
+      .i_cfr_clip      (cfr_clip),
       .i_peak_det      (peak_det),
       .i_peak_drop     (peak_drop),
       .i_drop_valid    (drop_valid),
@@ -342,6 +344,7 @@ module crb_dfe_top
         .o_underflow     (underflow[c]),
         .o_comb_sat      (comb_sat[c]),
         .o_cfr_sat       (cfr_sat[c]),
+        .o_cfr_clip      (cfr_clip[c]),
         .o_peak_det      (peak_det[c]),
         .o_peak_drop     (peak_drop[c]),
         .o_drop_valid    (drop_valid[c]),

@@ -67,6 +67,7 @@ module crb_tx_chain
     output logic          o_underflow [NUM_CARRIERS],
     output crb_event_t    o_comb_sat,
     output crb_event_t    o_cfr_sat   [  NUM_STAGES],
+    output crb_event_t    o_cfr_clip  [  NUM_STAGES],
     output crb_event_t    o_peak_det  [  NUM_STAGES],
     output crb_event_t    o_peak_drop [  NUM_STAGES],
     output logic          o_drop_valid[  NUM_STAGES],
@@ -150,7 +151,8 @@ module crb_tx_chain
 
     crb_cfr_stage #(
         .STAGE         (s),
-        .NUM_GENERATORS(NUM_GENERATORS)
+        .NUM_GENERATORS(NUM_GENERATORS),
+        .CLIP          (s == NUM_STAGES - 1)
     ) u_cfr_stage (
         .i_clk          (i_clk),
         .i_rst_n        (i_rst_n),
@@ -167,6 +169,7 @@ module crb_tx_chain
         .o_bank         (stage_bank[s]),
         .o_draining     (stage_draining[s]),
         .o_sat          (o_cfr_sat[s]),
+        .o_clip         (o_cfr_clip[s]),
         .o_peak_det     (o_peak_det[s]),
         .o_peak_drop    (o_peak_drop[s]),
         .o_drop_valid   (o_drop_valid[s]),
