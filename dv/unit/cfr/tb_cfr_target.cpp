@@ -20,6 +20,14 @@ namespace {
 
 constexpr int kStages = 3;
 constexpr int kGenerators = 8;
+constexpr int kDropReach = 64;
+constexpr int kViolationsListed = 10;
+
+struct OverSample {
+  long long index = 0;
+  double over_lsb = 0.0;
+  uint16_t thresh = 0;
+};
 
 struct Run {
   std::unique_ptr<VerilatedContext> context;
@@ -32,12 +40,20 @@ struct Run {
   long long peaks[kStages] = {};
   long long drops[kStages] = {};
   long long saturations[kStages] = {};
+  long long clips[kStages] = {};
   long long refused = 0;
   long long bound_checks = 0;
   long long peak_point_checks[kStages] = {};
   long long shoulders_over_threshold[kStages] = {};
   long long bound_violations[kStages] = {};
   double worst_margin[kStages] = {-1.0, -1.0, -1.0};
+
+  // output invariant, on the rtl samples of the last stage
+  long long out_samples = 0;
+  long long judged = 0;
+  double worst_over = -65536.0;
+  std::vector<OverSample> over;
+  std::vector<long long> drop_centres;
 
   void tick() {
     context->timeInc(1);
@@ -80,7 +96,7 @@ struct Run {
       model.mem_access(stage_req);
       beat = model.step(beat);
 
-      // output bound of each stage on its own output, which the rtl matches bit for bit
+      // output bound of each stage before the clip, on the model, which the rtl matches bit for bit
       const CfrStageModel::Bound &bound = model.bound();
       for (int lane = 0; lane < 2; ++lane) {
         if (!beat.valid) continue;
@@ -89,7 +105,8 @@ struct Run {
           ++bound_violations[s];
           continue;
         }
-        const double magnitude = std::hypot(double(beat.sample[lane].i), double(beat.sample[lane].q)) / 32768.0;
+        const Iq &unclipped = bound.unclipped[lane];
+        const double magnitude = std::hypot(double(unclipped.i), double(unclipped.q)) / 32768.0;
         if (bound.peak_point[lane]) ++peak_point_checks[s];
         if (bound.shoulder[lane] && magnitude > bound.threshold_limit[lane] + 1e-12) ++shoulders_over_threshold[s];
         worst_margin[s] = std::max(worst_margin[s], magnitude - bound.limit[lane]);
@@ -98,11 +115,19 @@ struct Run {
       const int det = (dut->o_peak_det >> (2 * s)) & 3;
       const int drop = (dut->o_peak_drop >> (2 * s)) & 3;
       const int sat = (dut->o_sat >> (2 * s)) & 3;
-      if (det != model.events().peak_det || drop != model.events().peak_drop || sat != model.events().sat)
+      const int clip = (dut->o_clip >> (2 * s)) & 3;
+      const CfrStageModel::Events &events = model.events();
+      if (det != events.peak_det || drop != events.peak_drop || sat != events.sat || clip != events.clip)
         ++mismatches;
       peaks[s] += det;
       drops[s] += drop;
       saturations[s] += sat;
+      clips[s] += clip;
+
+      const bool drop_valid = (dut->o_drop_valid >> s) & 1;
+      const uint32_t drop_index = dut->o_drop_index[s];
+      if (drop_valid != events.drop_valid || (drop_valid && drop_index != events.drop.index)) ++mismatches;
+      if (drop_valid) drop_centres.push_back(drop_index);
     }
 
     Beat out;
@@ -115,10 +140,35 @@ struct Run {
                      pack_iq(out.sample[1]), pack_iq(beat.sample[0]), pack_iq(beat.sample[1]));
       ++mismatches;
     }
+    if (out.valid) judge(out, models[kStages - 1]->bound());
     if (dut->o_rsp_err) ++refused;
     tick();
     ++clock;
     return out;
+  }
+
+  void judge(const Beat &out, const CfrStageModel::Bound &bound) {
+    for (int lane = 0; lane < 2; ++lane) {
+      const long long index = out_samples++;
+      if (!bound.judged[lane]) continue;
+      ++judged;
+      const int64_t i = out.sample[lane].i, q = out.sample[lane].q, limit = int64_t(bound.thresh) + 1;
+      const double over_lsb = std::hypot(double(i), double(q)) - bound.thresh;
+      worst_over = std::max(worst_over, over_lsb);
+      if (i * i + q * q > limit * limit) over.push_back(OverSample{index, over_lsb, bound.thresh});
+    }
+  }
+
+  // a sample over the tolerance needs a dropped peak of any stage centred near it
+  long long excused(std::vector<OverSample> &violations) {
+    std::sort(drop_centres.begin(), drop_centres.end());
+    long long count = 0;
+    for (const OverSample &sample : over) {
+      const auto near = std::lower_bound(drop_centres.begin(), drop_centres.end(), sample.index - kDropReach);
+      if (near != drop_centres.end() && *near <= sample.index + kDropReach) ++count;
+      else violations.push_back(sample);
+    }
+    return count;
   }
 
   void idle(int clocks, bool inflight = false, bool lock = false) {
@@ -200,7 +250,7 @@ int main(int argc, char **argv) {
   run.context->commandArgs(argc, argv);
   run.context->fatalOnError(false);
   run.dut.reset(new Vcrb_cfr_target_top(run.context.get()));
-  for (int s = 0; s < kStages; ++s) run.models.emplace_back(new CfrStageModel(s, kGenerators));
+  for (int s = 0; s < kStages; ++s) run.models.emplace_back(new CfrStageModel(s, kGenerators, s == kStages - 1));
   run.dut->i_rst_n = 0;
   for (int c = 0; c < 4; ++c) run.tick();
   run.dut->i_rst_n = 1;
@@ -215,7 +265,8 @@ int main(int argc, char **argv) {
 
   std::vector<int16_t> output;
   output.reserve(raw.size());
-  const int latency = kStages * CfrStageModel::kLatency;
+  int latency = 0;
+  for (const auto &model : run.models) latency += model->latency();
   for (long long t = 0; t < beats + latency; ++t) {
     Beat in;
     if (t < beats) {
@@ -245,18 +296,29 @@ int main(int argc, char **argv) {
   std::fwrite(output.data(), sizeof(int16_t), output.size(), file);
   std::fclose(file);
 
+  std::vector<OverSample> violations;
+  const long long excused = run.excused(violations);
+
   std::printf("{\"clocks\": %lld, \"seconds\": %.1f, \"model_mismatches\": %lld, \"setup_refused\": %lld, "
               "\"assertion_errors\": %d, \"invariant_checks\": %lld, \"stages\": [",
               run.clock, seconds, run.mismatches, setup_refused, run.context->gotError() ? 1 : 0, run.bound_checks);
   for (int s = 0; s < kStages; ++s)
-    std::printf("%s{\"thresh\": %u, \"peaks\": %lld, \"dropped\": %lld, \"saturated\": %lld, "
+    std::printf("%s{\"thresh\": %u, \"peaks\": %lld, \"dropped\": %lld, \"saturated\": %lld, \"clipped\": %lld, "
                 "\"peak_point_checks\": %lld, \"shoulders_over_threshold\": %lld, \"worst_margin_lsb\": %.2f, "
                 "\"invariant_violations\": %lld}",
-                s ? ", " : "", run.thresh[s], run.peaks[s], run.drops[s], run.saturations[s],
+                s ? ", " : "", run.thresh[s], run.peaks[s], run.drops[s], run.saturations[s], run.clips[s],
                 run.peak_point_checks[s], run.shoulders_over_threshold[s], run.worst_margin[s] * 32768.0,
                 run.bound_violations[s]);
-  std::printf("]}\n");
-  long long violations = 0;
-  for (int s = 0; s < kStages; ++s) violations += run.bound_violations[s];
-  return (run.mismatches || setup_refused || violations || run.context->gotError()) ? 1 : 0;
+  std::printf("], \"invariant\": {\"samples\": %lld, \"judged\": %lld, \"over\": %zu, \"excused\": %lld, "
+              "\"violations\": %zu, \"worst_over_lsb\": %.2f, \"first_violations\": [",
+              run.out_samples, run.judged, run.over.size(), excused, violations.size(), run.worst_over);
+  for (size_t v = 0; v < violations.size() && v < kViolationsListed; ++v)
+    std::printf("%s{\"index\": %lld, \"over_lsb\": %.2f, \"thresh\": %u}", v ? ", " : "", violations[v].index,
+                violations[v].over_lsb, violations[v].thresh);
+  std::printf("]}}\n");
+  long long bound_violations = 0;
+  for (int s = 0; s < kStages; ++s) bound_violations += run.bound_violations[s];
+  const bool failed = run.mismatches || setup_refused || bound_violations || !violations.empty() ||
+                      run.judged == 0 || run.context->gotError();
+  return failed ? 1 : 0;
 }
