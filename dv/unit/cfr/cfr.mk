@@ -66,7 +66,7 @@ cfr-target: $(CFR_BUILD)/target/Vcrb_cfr_target_top $(CFR_BUILD)/crb_float_cfr_r
 	  --twin $(CFR_BUILD)/crb_float_cfr_run --work $(CFR_BUILD)/target/run --known-issues $(CFR_KNOWN) \
 	  $(if $(RESULT_FILE),--result-file $(RESULT_FILE))
 
-# the output bound over four times the cfr-target length, on three more seeds
+# the output invariant and bound over four times the cfr-target length, on three more seeds
 CFR_BOUND_SEEDS := 1 2 3
 CFR_BOUND_SLOTS := 8
 
