@@ -25,6 +25,8 @@ package crb_cfr_pkg;
   // output clip of the last stage
   localparam int CFR_CLIP_LATENCY = 13;
   localparam int CFR_CLIP_MARGIN = 3;
+  localparam int CFR_CLIP_QUEUE_DEPTH = 2;
+  localparam int CFR_CLIP_QUEUE_W = $clog2(CFR_CLIP_QUEUE_DEPTH + 1);
 
   // active threshold after reset
   localparam logic [CFR_THRESH_W-1:0] CFR_THRESH_RESET = '1;

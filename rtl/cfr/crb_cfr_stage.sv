@@ -159,18 +159,25 @@ module crb_cfr_stage
   logic [ CFR_POWER_W-1:0] thresh_square_beat;
 
   if (CLIP) begin : g_clip
-    // The detector's threshold changes when a marker passes the compare point, and the plan lock
-    // keeps the next marker away until this one reaches the clip, so a copy that follows the
-    // detector at each marker and after each flush holds the threshold of the beat at the clip.
-    logic                                flush_r;
-    logic                                bypass_r;
-    logic             [CFR_THRESH_W-1:0] thresh_copy_r;
-    logic             [ CFR_POWER_W-1:0] thresh_square_copy_r;
-    logic                                apply;
-    logic                                clip_out_valid;
-    crb_cfr_out_ctl_t                    out_ctl_r            [CFR_CLIP_LATENCY];
-    crb_pair_t                           clip_sample;
-    logic             [       LANES-1:0] clipped;
+    // The clip needs the threshold each beat was compared with 65 clocks before. It keeps its own
+    // copy and a queue of the thresholds of markers between the compare point and the clip. With
+    // one stage in the chain, a plan re-armed at once can bring the next marker to the compare
+    // point before the last one reaches the clip, so a single copy is not enough.
+    logic                                    flush_r;
+    logic                                    bypass_r;
+    logic                                    marker_compared;
+    logic                                    marker_at_clip;
+    logic             [    CFR_THRESH_W-1:0] thresh_copy_r;
+    logic             [     CFR_POWER_W-1:0] thresh_square_copy_r;
+    logic             [    CFR_THRESH_W-1:0] queue_thresh_r       [CFR_CLIP_QUEUE_DEPTH];
+    logic             [     CFR_POWER_W-1:0] queue_thresh_square_r[CFR_CLIP_QUEUE_DEPTH];
+    logic             [CFR_CLIP_QUEUE_W-1:0] queue_count_r;
+    logic             [CFR_CLIP_QUEUE_W-1:0] queue_slot;
+    logic                                    apply;
+    logic                                    clip_out_valid;
+    crb_cfr_out_ctl_t                        out_ctl_r            [    CFR_CLIP_LATENCY];
+    crb_pair_t                               clip_sample;
+    logic             [           LANES-1:0] clipped;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
@@ -180,10 +187,17 @@ module crb_cfr_stage
       end
     end
 
+    // the detector shows a marker's threshold in the clock after the marker's compare
+    assign marker_compared = ctl_r[CFR_CMP_OFFSET+1].sym && ctl_r[CFR_CMP_OFFSET+1].flip;
+    assign marker_at_clip  = out_stream.sym && out_stream.flip;
+
     always_comb begin
-      if ((out_stream.sym && out_stream.flip) || flush_r) begin
+      if (flush_r) begin
         thresh_beat        = thresh_active;
         thresh_square_beat = thresh_square_active;
+      end else if (marker_at_clip) begin
+        thresh_beat        = queue_thresh_r[0];
+        thresh_square_beat = queue_thresh_square_r[0];
       end else begin
         thresh_beat        = thresh_copy_r;
         thresh_square_beat = thresh_square_copy_r;
@@ -197,6 +211,32 @@ module crb_cfr_stage
       end else begin
         thresh_copy_r        <= thresh_beat;
         thresh_square_copy_r <= thresh_square_beat;
+      end
+    end
+
+    // a flush removes every marker in flight
+    assign queue_slot = queue_count_r - CFR_CLIP_QUEUE_W'(marker_at_clip);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        queue_count_r <= '0;
+      end else begin
+        queue_count_r <= queue_slot + CFR_CLIP_QUEUE_W'(marker_compared);
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (marker_at_clip) begin
+        for (int k = 0; k < CFR_CLIP_QUEUE_DEPTH - 1; k++) begin
+          queue_thresh_r[k]        <= queue_thresh_r[k+1];
+          queue_thresh_square_r[k] <= queue_thresh_square_r[k+1];
+        end
+      end
+      for (int k = 0; k < CFR_CLIP_QUEUE_DEPTH; k++) begin
+        if (marker_compared && (queue_slot == CFR_CLIP_QUEUE_W'(k))) begin
+          queue_thresh_r[k]        <= thresh_active;
+          queue_thresh_square_r[k] <= thresh_square_active;
+        end
       end
     end
 
@@ -296,7 +336,8 @@ module crb_cfr_stage
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (o_clip != '0) |-> (o_stream.valid && (o_clip <= crb_event_t'(LANES))));
 
-  // threshold each beat was compared with, carried from the compare point to the clip
+  // threshold each beat was compared with, the detector's active threshold one clock after the
+  // beat's compare, carried down to the clip
   if (CLIP) begin : g_check_thresh
     localparam int THRESH_CHECK_DEPTH = CFR_OUT_OFFSET - CFR_CMP_OFFSET;
 
@@ -311,6 +352,15 @@ module crb_cfr_stage
         check_thresh_square_r[d] <= check_thresh_square_r[d-1];
       end
     end
+
+    a_clip_queue_filled :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_clip.marker_at_clip |-> (g_clip.queue_count_r != '0));
+
+    a_clip_queue_room :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      g_clip.marker_compared |-> (32'(g_clip.queue_slot) < CFR_CLIP_QUEUE_DEPTH))
+    else $error("crb_cfr_stage: more plan markers in flight than the clip can hold");
 
     a_clip_thresh :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
