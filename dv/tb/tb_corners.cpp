@@ -507,9 +507,9 @@ TestRegistrar marker_edges("marker_edges", 400000, [](Env &env) {
                                              taken ? "took" : "missed"));
   }
 
-  // the marker of the strobe in clock u reaches the decision stage in u + 24 + 76 x STAGES + 18 + 7, the
-  // 18 being the band splitter, so a swap request applied 2 clocks before that or earlier is performed there
-  const uint64_t last = 24 + 76 * STAGES + 18 + 7 - 2;
+  // the marker of the strobe in clock u reaches the decision stage in u + STROBE_TO_DPD + 7, so a swap
+  // request applied 2 clocks before that or earlier is performed there
+  const uint64_t last = STROBE_TO_DPD + 7 - 2;
   for (int offset = -6; offset <= 6; offset++) {
     const bool taken = request_at(env, chain_reg(0, CRB_CH_SWAP), CRB_CH_STATUS_LUT_BANK, last, offset);
     env.check(taken == (offset <= 0), format("swap requested %d clocks after the last clock %s the marker", offset,

@@ -20,7 +20,7 @@ namespace {
 using Complex = std::complex<double>;
 
 constexpr uint64_t SYMBOL_CLOCKS = 1200;
-constexpr uint64_t LATENCY = 24 + 76 * uint64_t(STAGES) + 18 + 18 + 12 + 1;
+constexpr uint64_t LATENCY = MARKER_LATENCY;
 // a swap takes the marker of strobe s when it is pending in clock s + LATENCY - 24, its decision clock
 constexpr uint64_t STROBE_TO_DECISION = LATENCY - 24;
 constexpr double SAMPLE_MHZ = 737.28;

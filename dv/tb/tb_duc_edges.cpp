@@ -620,7 +620,7 @@ TestRegistrar tdd_strobe_edges("tdd_strobe_edges", 600000, [](Env &env) {
   for (int c = 0; c < CHAINS; c++) wait_plan_idle(env, c, 2000);
 
   // the dl of every sym pair at the upconverter output against i_tdd_dl_en of its strobe clock
-  const uint64_t latency = 24 + uint64_t(env.model().chain(0).back_end_latency());
+  const uint64_t latency = MARKER_LATENCY;
   uint64_t sym_high = 0, sym_low = 0, sym_wrong = 0;
   env.monitors.push_back([&] {
     const crb::Beat &beat = env.model().chain(0).ports().duc_out;

@@ -44,6 +44,14 @@ constexpr int STAGES = TB_STAGES;
 constexpr int GENERATORS = TB_GENERATORS;
 constexpr int BRANCHES = TB_BRANCHES;
 
+// marker latency of the interface chapter: strobe to upconverter output, the CFR stages (the last one
+// with its output clip), the band splitter, then the DPD actuator, output conditioner and DAC port
+constexpr uint64_t STROBE_TO_CFR = 24;
+constexpr uint64_t CFR_LATENCY = 76 * uint64_t(STAGES - 1) + 89;
+constexpr uint64_t STROBE_TO_DPD = STROBE_TO_CFR + CFR_LATENCY + 18;
+constexpr uint64_t MARKER_LATENCY = STROBE_TO_DPD + 18 + 12 + 1;
+constexpr uint64_t CFR_TO_DAC = MARKER_LATENCY - STROBE_TO_CFR - CFR_LATENCY;
+
 // chain block and engine registers
 constexpr uint16_t chain_reg(int c, uint32_t offset) { return uint16_t(CRB_CHAIN_BASE(c) + offset); }
 constexpr uint16_t engine_reg(uint32_t offset) { return uint16_t(CRB_EXT_ADAPT_BASE + offset); }

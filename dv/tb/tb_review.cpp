@@ -85,7 +85,7 @@ uint64_t dac_beat(const std::map<uint64_t, uint64_t> &log, uint64_t clock, Env &
 // downlink edges at the DAC: the marker latency comes from the interface latency table and the ramp gains
 // from the raised-cosine formula, so neither depends on the model
 TestRegistrar dl_edge_latency("dl_edge_latency", 60000, [](Env &env) {
-  const uint64_t marker_latency = 24 + 76 * uint64_t(STAGES) + 18 + 18 + 12 + 1;
+  const uint64_t marker_latency = MARKER_LATENCY;
   env.reset();
   env.timing.strobe_on = true;
   env.timing.first = env.since_reset() + 30;
@@ -193,8 +193,8 @@ TestRegistrar lut_read_at_swap("lut_read_at_swap", 60000, [](Env &env) {
 
   for (int round = 0; round < 4; round++) {
     // the request goes in just after a marker has passed the decision stage, so the next strobe takes it,
-    // with o_swap_done 24 + 76 x NUM_STAGES + 18 + 9 clocks after that strobe
-    const uint64_t marker_to_done = 24 + 76 * uint64_t(STAGES) + 18 + 9;
+    // with o_swap_done STROBE_TO_DPD + 9 clocks after that strobe
+    const uint64_t marker_to_done = STROBE_TO_DPD + 9;
     uint64_t strobe = env.timing.first;
     while (strobe + marker_to_done + 10 < env.since_reset()) strobe += STROBE_PERIOD;
     env.wait_until([&] { return env.since_reset() >= strobe + marker_to_done + 10; }, 2 * STROBE_PERIOD,
