@@ -1007,6 +1007,7 @@ TestRegistrar apb_window("apb_window", 600000, [](Env &env) {
   env.reset();
   auto apb = ApbWatch::attach(env);
   int mapped[16] = {}, refused_writes = 0;
+  std::set<uint16_t> answered;
   for (uint32_t base = 0; base < 0x10000u; base += 0x1000u) {
     std::vector<std::shared_ptr<ApbOp>> reads;
     for (uint32_t offset = 0; offset < 0x1000u; offset += 4) {
@@ -1020,6 +1021,7 @@ TestRegistrar apb_window("apb_window", 600000, [](Env &env) {
     for (const auto &read : reads) {
       if (!read->slverr) {
         mapped[base >> 12]++;
+        answered.insert(read->addr);
         continue;
       }
       auto op = std::make_shared<ApbOp>();
@@ -1042,6 +1044,14 @@ TestRegistrar apb_window("apb_window", 600000, [](Env &env) {
     env.check(mapped[8 + block] > 0, format("no word of external block %d answered", block));
   for (int c = CHAINS; c < 4; c++) env.check(mapped[1 + c] == 0, format("chain %d beyond the build answered", c));
   for (int block = 5; block < 8; block++) env.check(mapped[block] == 0, "words between 0x5000 and 0x7fff answered");
+
+  // the clip counters answer for the built stages only
+  for (int c = 0; c < CHAINS; c++)
+    for (int s = 0; s < 4; s++) {
+      const bool seen = answered.count(chain_reg(c, CRB_CH_CNT_CFR_CLIP(s))) != 0;
+      env.check(seen == (s < STAGES), format("CRB_CH_CNT_CFR_CLIP(%d) of chain %d %s", s, c,
+                                             seen ? "answered beyond the built stages" : "refused"));
+    }
 
   // misaligned addresses in every block
   int misaligned = 0;

@@ -672,6 +672,7 @@ std::vector<uint32_t> chain_other_registers() {
     list.push_back(CRB_CH_CNT_CFR_SAT(s));
     list.push_back(CRB_CH_CNT_PEAK_DET(s));
     list.push_back(CRB_CH_CNT_PEAK_DROP(s));
+    list.push_back(CRB_CH_CNT_CFR_CLIP(s));
   }
   for (uint32_t e = 0; e < CRB_DROPLOG_DEPTH; e++) {
     list.push_back(CRB_CH_DROPLOG_INDEX(e));

@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <cmath>
 #include <cstdio>
 
@@ -85,12 +86,13 @@ std::vector<uint16_t> unmapped_addresses(Env &env) {
       list.push_back(uint16_t(base + 0x040));
       continue;
     }
-    for (uint16_t off : {0x018, 0x03c, 0x04c, 0x08c, 0x0fc, 0x158, 0x1ac, 0x1fc, 0x204, 0x23c, 0x2c0, 0xffc})
+    for (uint16_t off : {0x018, 0x03c, 0x04c, 0x08c, 0x0fc, 0x158, 0x1fc, 0x204, 0x23c, 0x2c0, 0xffc})
       list.push_back(uint16_t(base + off));
     for (int k = CARRIERS; k < 4; k++) list.push_back(uint16_t(base + CRB_CH_CAR_CTRL(k)));
     for (int k = CARRIERS; k < 4; k++) list.push_back(uint16_t(base + CRB_CH_CNT_UNDERFLOW(k)));
     for (int s = STAGES; s < 3; s++) list.push_back(uint16_t(base + CRB_CH_CFR_THRESH(s)));
     for (int s = STAGES; s < 3; s++) list.push_back(uint16_t(base + CRB_CH_CNT_PEAK_DROP(s)));
+    for (int s = STAGES; s < 4; s++) list.push_back(uint16_t(base + CRB_CH_CNT_CFR_CLIP(s)));
     for (int b = BRANCHES; b < 12; b++) list.push_back(uint16_t(base + CRB_CH_DPD_TAP(b)));
     for (int b = BRANCHES; b < 12; b++) list.push_back(uint16_t(base + CRB_CH_DPD_TAP_ACTIVE(b)));
   }
@@ -137,6 +139,20 @@ TestRegistrar reg_reset_values("reg_reset_values", 200000, [](Env &env) {
   // a second look after the writes shows nothing moved
   for (const auto &reg : regs) env.apb_read(reg.addr);
   env.check(regs.size() > 40 && refused > 20, "register list too short to mean anything");
+
+  // the clip counter of every built stage is mapped, reads 0 and is in the list the register tests sweep
+  for (int c = 0; c < CHAINS; c++)
+    for (int s = 0; s < STAGES; s++) {
+      const uint16_t addr = chain_reg(c, CRB_CH_CNT_CFR_CLIP(s));
+      bool slverr = false;
+      const uint32_t value = env.apb_read(addr, &slverr);
+      env.check(!slverr && value == 0, format("CRB_CH_CNT_CFR_CLIP(%d) of chain %d reads %08x (error %d) after reset",
+                                              s, c, value, slverr));
+      const bool listed = std::any_of(regs.begin(), regs.end(), [&](const crb::RegModel::RegInfo &reg) {
+        return reg.addr == addr;
+      });
+      env.check(listed, format("CRB_CH_CNT_CFR_CLIP(%d) of chain %d missing from the register list", s, c));
+    }
 
   const uint32_t timeout = env.apb_read(CRB_EXT_ADAPT_BASE + CRB_ADAPT_LEAD_IN_TIMEOUT);
   env.check(timeout == CRB_ADAPT_LEAD_IN_TIMEOUT_RESET,
@@ -287,24 +303,53 @@ TestRegistrar clear_race("clear_race", 600000, [](Env &env) {
   env.source[0][CARRIERS - 1].valid_prob = 0.0;
   env.apb_write_ok(chain_reg(0, CRB_CH_IRQ_ENABLE), 0xfffu);
   env.apb_write_ok(CRB_IRQ_ENABLE, 1);
-  for (int n = 0; n < 120; n++) {
+  const uint16_t clip = chain_reg(0, CRB_CH_CNT_CFR_CLIP(STAGES - 1));
+  uint32_t clipped = 0;
+  int clears = 0, clears_met = 0;
+  std::vector<int> clip_events;
+  env.monitors.push_back([&] {
+    clip_events.resize(env.cycle() + 1);
+    clip_events[env.cycle()] = env.model().chain(0).status().cfr_clip[STAGES - 1];
+  });
+  for (int n = 0; n < 150; n++) {
     env.run(uint64_t(env.rng().range(0, 5)));
-    switch (n % 4) {
+    switch (n % 5) {
       case 0: env.apb_write_ok(chain_reg(0, CRB_CH_CNT_UNDERFLOW(CARRIERS - 1)), 0); break;
       case 1: env.apb_write_ok(chain_reg(0, CRB_CH_IRQ_STATUS), uint32_t(env.rng().next())); break;
       case 2: env.apb_write_ok(chain_reg(0, CRB_CH_DROPLOG_STATUS), 0); break;
-      default: env.apb_write_ok(chain_reg(0, CRB_CH_CNT_PEAK_DET(env.rng().range(0, STAGES - 1))), 0); break;
+      case 3: env.apb_write_ok(chain_reg(0, CRB_CH_CNT_PEAK_DET(env.rng().range(0, STAGES - 1))), 0); break;
+      default: {
+        // the cleared counter holds the clipped samples from the clock before the clearing edge on, at
+        // most two a clock
+        auto clear = env.apb_queue(true, clip, 0);
+        auto read = env.apb_queue(false, clip);
+        env.wait_until([&] { return read->done; }, 100, "a clip counter clear and its read");
+        const uint64_t b = clear->apply_clock, r = read->apply_clock;
+        uint32_t expected = 0;
+        for (uint64_t t = b - 1; t + 2 <= r; t++) expected += uint32_t(clip_events[t]);
+        clears++;
+        clears_met += clip_events[b - 1] != 0;
+        env.check(!clear->slverr && read->rdata == expected && read->rdata <= 2 * (r - b),
+                  format("clip counter cleared in clock %llu reads %u in clock %llu, the last stage clipped %u from "
+                         "the clock before the clearing edge",
+                         (unsigned long long)b, read->rdata, (unsigned long long)r, expected));
+        break;
+      }
     }
     env.apb_read(chain_reg(0, CRB_CH_CNT_UNDERFLOW(CARRIERS - 1)));
     env.apb_read(chain_reg(0, CRB_CH_IRQ_STATUS));
     env.apb_read(chain_reg(0, CRB_CH_DROPLOG_STATUS));
     env.apb_read(chain_reg(0, CRB_CH_DROPLOG_INDEX(0)));
     env.apb_read(chain_reg(0, CRB_CH_CNT_PEAK_DET(n % STAGES)));
+    clipped = std::max(clipped, env.apb_read(clip));
   }
+  env.monitors.clear();
+  std::printf("%d of %d clip counter clears met a clipped sample at the clearing edge\n", clears_met, clears);
   read_cfr_counters(env);
   uint32_t drops = 0;
   env.model().regs().peek(chain_reg(0, CRB_CH_CNT_PEAK_DROP(0)), &drops);
   env.check(drops > 0, "no peak was dropped, the drop log saw no traffic");
+  env.check(clipped > 0, "the last stage clipped nothing, so the clip counter clears met no events");
 });
 
 // memory port
@@ -821,6 +866,9 @@ void read_cfr_counters(Env &env) {
       env.apb_read(chain_reg(c, CRB_CH_CNT_CFR_SAT(s)));
       env.apb_read(chain_reg(c, CRB_CH_CNT_PEAK_DET(s)));
       env.apb_read(chain_reg(c, CRB_CH_CNT_PEAK_DROP(s)));
+      const uint32_t clipped = env.apb_read(chain_reg(c, CRB_CH_CNT_CFR_CLIP(s)));
+      env.check(s == STAGES - 1 || clipped == 0,
+                format("chain %d: CRB_CH_CNT_CFR_CLIP(%d) of a stage without the clip reads %u", c, s, clipped));
     }
     env.apb_read(chain_reg(c, CRB_CH_DROPLOG_STATUS));
     for (int e = 0; e < 16; e++) {
