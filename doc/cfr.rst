@@ -374,12 +374,15 @@ Step 7 of the excess gives ``y1`` at most a relative 6.4e-5 above
 ``2^30 / sqrt(M)`` for every ``M`` that shares its ``m16``, so ``Zs >> 15``
 is less than 2.09 above ``2^15 T / |y|`` and the margin of 3 keeps ``h``
 below it. Truncation towards zero only lowers each component, so a clipped
-sample always has ``I'^2 + Q'^2 < T^2``. It lies at most about 9 LSB under
-``T``. A threshold of 0 clips every nonzero sample to zero, and a threshold
-of 46341 or more clips nothing.
+sample always has ``I'^2 + Q'^2 < T^2``, or is zero for a threshold of 0,
+which clips every nonzero sample. It lies at most about 10 LSB under ``T``.
+A threshold of 46341 or more clips nothing.
 
 The clip has a fixed latency of 13 clocks. Saturation is decided before the
-clip, so a sample can count in both ``o_sat`` and ``o_clip``.
+clip, so a sample can count in both ``o_sat`` and ``o_clip``. The stage
+holds the thresholds of up to two plan markers between its power comparison
+and its clip. The plan lock keeps markers far more than 32 clocks apart, also
+with a single stage, so the two entries are never exceeded.
 
 Output invariant
 ----------------
