@@ -12,14 +12,16 @@ CFR_BUILD_FAILED := 0 passed, 1 failed
 CFR_UNIT_DEPS := dv/unit/cfr/tb_cfr.cpp dv/unit/cfr/crb_cfr_tb_top.sv dv/model/crb_model_cfr.cpp \
   dv/model/crb_model_cfr.h $(wildcard rtl/cfr/*.sv) rtl/pkg/crb_pkg.sv rtl/pkg/crb_rsqrt_seed_pkg.sv $(RAM_DEPS)
 
-# stage 0 at the shipped size, and the last stage with two generators
+# stage 0 at the shipped size, and the last stage with two generators and the output clip
 CFR_STAGE_8 := 0
 CFR_STAGE_2 := 2
+CFR_CLIP_8 := 0
+CFR_CLIP_2 := 1
 
 $(CFR_BUILD)/unit_g8/Vcrb_cfr_tb_top $(CFR_BUILD)/unit_g2/Vcrb_cfr_tb_top: $(CFR_BUILD)/unit_g%/Vcrb_cfr_tb_top: $(CFR_UNIT_DEPS)
 	mkdir -p $(@D)
 	$(if $(COVERAGE),$(call cov_bind,crb_cfr_tb_top,$(@D)))
-	$(VERILATOR) $(CFR_VFLAGS) -Mdir $(@D) --top-module crb_cfr_tb_top -GNUM_GENERATORS=$* -GSTAGE=$(CFR_STAGE_$*) \
+	$(VERILATOR) $(CFR_VFLAGS) -Mdir $(@D) --top-module crb_cfr_tb_top -GNUM_GENERATORS=$* -GSTAGE=$(CFR_STAGE_$*) -GCLIP=$(CFR_CLIP_$*) \
 	  $(CFR_RTL) $(RAM_VFLAGS) dv/unit/cfr/crb_cfr_tb_top.sv \
 	  $(abspath dv/unit/cfr/tb_cfr.cpp) $(abspath dv/model/crb_model_cfr.cpp) $(if $(COVERAGE),$(COV_VFLAGS_ADD) $(COV_HOOK_SV) $(@D)/coverage_bind.sv $(COV_HOOK_CPP)) > $(@D)/build.log 2>&1 \
 	  || { tail -30 $(@D)/build.log; exit 1; }
@@ -37,7 +39,8 @@ cfr-unit:
 	for size in 8 2; do \
 	  rm -f $(CFR_BUILD)/unit_g$$size/result.txt; \
 	  stage=$$( [ $$size = 8 ] && echo $(CFR_STAGE_8) || echo $(CFR_STAGE_2) ); \
-	  $(CFR_BUILD)/unit_g$$size/Vcrb_cfr_tb_top +verilator+rand+reset+2 --generators $$size --stage $$stage \
+	  clip=$$( [ $$size = 8 ] && echo $(CFR_CLIP_8) || echo $(CFR_CLIP_2) ); \
+	  $(CFR_BUILD)/unit_g$$size/Vcrb_cfr_tb_top +verilator+rand+reset+2 --generators $$size --stage $$stage --clip $$clip \
 	    $$( [ $$size = 8 ] || echo "--suffix _g$$size" ) --pulse $(CFR_PULSE) --known-issues $(CFR_KNOWN) \
 	    --stimulus $(CFR_BUILD)/ofdm/stimulus.bin \
 	    --result-file $(CFR_BUILD)/unit_g$$size/result.txt || status=1; \

@@ -3,7 +3,8 @@ module crb_cfr_tb_top
   import crb_pkg::*;
 #(
     parameter int STAGE = 0,
-    parameter int NUM_GENERATORS = 8
+    parameter int NUM_GENERATORS = 8,
+    parameter bit CLIP = 1'b0
 ) (
     input  logic                      i_clk,
     input  logic                      i_rst_n,
@@ -36,6 +37,7 @@ module crb_cfr_tb_top
     output logic                      o_bank,
     output logic                      o_draining,
     output logic [               1:0] o_sat,
+    output logic [               1:0] o_clip,
     output logic [               1:0] o_peak_det,
     output logic [               1:0] o_peak_drop,
     output logic                      o_drop_valid,
@@ -68,7 +70,8 @@ module crb_cfr_tb_top
 
   crb_cfr_stage #(
       .STAGE         (STAGE),
-      .NUM_GENERATORS(NUM_GENERATORS)
+      .NUM_GENERATORS(NUM_GENERATORS),
+      .CLIP          (CLIP)
   ) u_dut (
       .i_clk          (i_clk),
       .i_rst_n        (i_rst_n),
@@ -85,6 +88,7 @@ module crb_cfr_tb_top
       .o_bank         (o_bank),
       .o_draining     (o_draining),
       .o_sat          (o_sat),
+      .o_clip         (o_clip),
       .o_peak_det     (o_peak_det),
       .o_peak_drop    (o_peak_drop),
       .o_drop_valid   (o_drop_valid),

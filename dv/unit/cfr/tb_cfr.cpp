@@ -23,8 +23,9 @@ using namespace crb;
 
 namespace {
 
-constexpr int kLatency = 76;
 constexpr long long kWatchdog = 200000;
+// distance in samples from a dropped peak's centre within which a sample may stay above the threshold
+constexpr long long kDropReach = 64;
 
 struct Drive {
   Beat beat;
@@ -39,11 +40,20 @@ struct Drive {
 struct Record {
   Beat in;
   bool flush = false;
+  bool bypass = false;
+  // sample index of the input beat's first sample, and the reset or flush it follows
+  uint32_t index = 0;
+  int epoch = 0;
   Beat out;
   bool bank = false;
   bool draining = false;
   bool plan_done = false;
   int sat = 0;
+  int clip = 0;
+  // the model's view of the output beat
+  uint16_t thresh = 0;
+  bool model_clipped[2] = {false, false};
+  Iq unclipped[2];
   int peak_det = 0;
   int peak_drop = 0;
   bool drop_valid = false;
@@ -51,10 +61,20 @@ struct Record {
   MemRsp rsp;
 };
 
+// a sample of a clip stage above its threshold by more than the tolerance
+struct OverSample {
+  uint32_t index;
+  double magnitude;
+  uint16_t thresh;
+  bool excused;
+  DropRecord drop;
+};
+
 class Bench {
 public:
-  Bench(const std::vector<std::string> &args, int generators, int stage = 0)
-      : model_(stage, generators), context_(new VerilatedContext) {
+  Bench(const std::vector<std::string> &args, int generators, int stage = 0, bool clip = false,
+        bool judge_invariant = false)
+      : model_(stage, generators, clip), judge_(clip || judge_invariant), context_(new VerilatedContext) {
     // a fresh context per test, so each starts at time zero from its own random state
     std::vector<const char *> argv;
     for (const auto &arg : args) argv.push_back(arg.c_str());
@@ -95,15 +115,33 @@ public:
         std::printf("clock %lld %s tap %u data %08x bank %d lock %d err %d\n", now_, drive.req.write ? "write" : "read",
                     drive.req.addr & 127, drive.req.write ? drive.req.wdata : expected_rsp.rdata,
                     model_.active_bank(), drive.lock, expected_rsp.err);
-      if (drive.beat.sym && drive.beat.flip) std::printf("clock %lld marker\n", now_);
+      if (drive.beat.sym && drive.beat.flip)
+        std::printf("clock %lld marker valid %d bypass %d thresh %u\n", now_, drive.beat.valid, drive.cfg.bypass,
+                    drive.thresh);
+      if (drive.cfg.bypass != trace_bypass_) std::printf("clock %lld bypass %d\n", now_, drive.cfg.bypass);
+      trace_bypass_ = drive.cfg.bypass;
       if (drive.flush) std::printf("clock %lld flush\n", now_);
     }
     const Beat expected = model_.step(drive.beat);
     const CfrStageModel::Events &events = model_.events();
+    const CfrStageModel::Bound &bound = model_.bound();
 
     Record record;
     record.in = drive.beat;
     record.flush = drive.flush;
+    record.bypass = drive.cfg.bypass;
+    if (drive.flush) {
+      next_index_ = 0;
+      ++epoch_;
+    }
+    record.index = next_index_;
+    record.epoch = epoch_;
+    if (drive.beat.valid && !drive.flush) next_index_ += 2;
+    record.thresh = bound.thresh;
+    for (int lane = 0; lane < 2; ++lane) {
+      record.model_clipped[lane] = bound.clipped[lane];
+      record.unclipped[lane] = bound.unclipped[lane];
+    }
     record.out.valid = dut_->o_valid;
     record.out.sym = dut_->o_sym;
     record.out.flip = dut_->o_flip;
@@ -114,6 +152,7 @@ public:
     record.draining = dut_->o_draining;
     record.plan_done = dut_->o_plan_done;
     record.sat = dut_->o_sat;
+    record.clip = dut_->o_clip;
     record.peak_det = dut_->o_peak_det;
     record.peak_drop = dut_->o_peak_drop;
     record.drop_valid = dut_->o_drop_valid;
@@ -126,6 +165,8 @@ public:
 
     compare(expected, events, record);
     check_bound(record.out);
+    if (record.drop_valid) drops_.push_back({now_, record.drop});
+    if (judge_) judge_invariant(record);
 
     tick();
     if (context_->gotError()) {
@@ -149,6 +190,8 @@ public:
     dut_->i_rst_n = 1;
     model_.reset();
     pending_rsp_.clear();
+    next_index_ = 0;
+    ++epoch_;
   }
 
   void fail(const std::string &message) {
@@ -165,7 +208,21 @@ public:
   }
 
   long long now() const { return now_; }
+  int latency() const { return model_.latency(); }
+  bool judging() const { return judge_; }
   const std::vector<Record> &records() const { return records_; }
+
+  // invariant figures of a clip stage
+  void expect_clip() { expect_clip_ = true; }
+  bool clip_expected() const { return expect_clip_; }
+  long long judged() const { return judged_; }
+  long long above_before_clip() const { return above_before_clip_; }
+  long long clipped() const { return clipped_; }
+  const std::vector<OverSample> &over() const { return over_; }
+  long long excused() const { return excused_; }
+  void note_landing_clipped() { ++landing_clipped_; }
+  long long landing_clipped() const { return landing_clipped_; }
+  const std::vector<std::string> &reports() const { return reports_; }
   long long bound_checks() const { return bound_checks_; }
   long long bound_violations() const { return bound_violations_; }
   long long peak_point_checks() const { return peak_point_checks_; }
@@ -213,6 +270,8 @@ private:
       fail(text);
     }
     if (seen.sat != events.sat) fail("o_sat " + std::to_string(seen.sat) + ", model " + std::to_string(events.sat));
+    if (seen.clip != events.clip)
+      fail("o_clip " + std::to_string(seen.clip) + ", model " + std::to_string(events.clip));
     if (seen.peak_det != events.peak_det || seen.peak_drop != events.peak_drop || seen.drop_valid != events.drop_valid) {
       std::snprintf(text, sizeof text, "peak_det %d drop %d drop_valid %d, model %d %d %d", seen.peak_det,
                     seen.peak_drop, seen.drop_valid, events.peak_det, events.peak_drop, events.drop_valid);
@@ -256,7 +315,10 @@ private:
       ++bound_checks_;
       if (bound.peak_point[lane]) ++peak_point_checks_;
       const double magnitude = std::hypot(double(out.sample[lane].i), double(out.sample[lane].q)) / 32768.0;
-      if (bound.shoulder[lane] && magnitude > bound.threshold_limit[lane] + 1e-12) ++shoulders_over_threshold_;
+      // the clip hides the shoulders, so a clip stage counts them on the model's sample before it
+      const Iq &before = bound.unclipped[lane];
+      const double shoulder = model_.clip() ? std::hypot(double(before.i), double(before.q)) / 32768.0 : magnitude;
+      if (bound.shoulder[lane] && shoulder > bound.threshold_limit[lane] + 1e-12) ++shoulders_over_threshold_;
       if (magnitude > bound.limit[lane] + 1e-12) {
         ++bound_violations_;
         char text[160];
@@ -267,10 +329,55 @@ private:
     }
   }
 
+  // every valid output sample of a beat with bypass low, within one LSB of magnitude of its threshold
+  void judge_invariant(const Record &seen) {
+    clipped_ += seen.clip;
+    const long long source = now_ - model_.latency();
+    if (!seen.out.valid || source < 0) return;
+    const Record &beat = records_[source];
+    if (beat.bypass || beat.flush) return;
+    for (int lane = 0; lane < 2; ++lane) {
+      ++judged_;
+      const int64_t limit = int64_t(seen.thresh) * seen.thresh;
+      const Iq &before = seen.unclipped[lane];
+      if (int64_t(before.i) * before.i + int64_t(before.q) * before.q > limit) ++above_before_clip_;
+      const int64_t i = seen.out.sample[lane].i, q = seen.out.sample[lane].q;
+      const int64_t tolerance = int64_t(seen.thresh) + 1;
+      if (i * i + q * q <= tolerance * tolerance) continue;
+
+      OverSample sample{beat.index + uint32_t(lane), std::hypot(double(i), double(q)), seen.thresh, false, {}};
+      for (const auto &drop : drops_) {
+        const long long centre_clock = drop.first - CfrStageModel::kDetectDelay - 1;
+        if (centre_clock < 0 || records_[centre_clock].epoch != beat.epoch) continue;
+        if (std::llabs((long long)drop.second.index - (long long)sample.index) > kDropReach) continue;
+        sample.excused = true;
+        sample.drop = drop.second;
+        break;
+      }
+      over_.push_back(sample);
+      char text[200];
+      if (sample.excused) {
+        ++excused_;
+        if (excused_ <= 4) {
+          std::snprintf(text, sizeof text,
+                        "sample %u |y| %.2f over threshold %u, beside the dropped peak at sample %u (magnitude %u)",
+                        sample.index, sample.magnitude, sample.thresh, sample.drop.index, sample.drop.magnitude);
+          reports_.push_back("clock " + std::to_string(now_) + ": " + text);
+        }
+      } else {
+        std::snprintf(text, sizeof text, "invariant: sample %u |y| %.2f over threshold %u + 1 with no dropped peak",
+                      sample.index, sample.magnitude, sample.thresh);
+        fail(text);
+      }
+    }
+  }
+
   CfrStageModel model_;
+  const bool judge_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vcrb_cfr_tb_top> dut_;
   const bool trace_ = std::getenv("CFR_TRACE") != nullptr;
+  bool trace_bypass_ = false;
   long long now_ = 0;
   std::map<long long, std::pair<MemRsp, MemReq>> pending_rsp_;
   std::vector<Record> records_;
@@ -280,6 +387,18 @@ private:
   long long bound_violations_ = 0;
   long long peak_point_checks_ = 0;
   long long shoulders_over_threshold_ = 0;
+
+  uint32_t next_index_ = 0;
+  int epoch_ = 0;
+  std::vector<std::pair<long long, DropRecord>> drops_;
+  bool expect_clip_ = false;
+  long long judged_ = 0;
+  long long above_before_clip_ = 0;
+  long long clipped_ = 0;
+  long long excused_ = 0;
+  long long landing_clipped_ = 0;
+  std::vector<OverSample> over_;
+  std::vector<std::string> reports_;
 };
 
 // pulses and stimulus
@@ -442,9 +561,20 @@ int check_landing(Bench &bench, const Stimulus &s, long long first_clock, const 
       want_i += (e.a_i * p.i - e.a_q * p.q) / 32768.0;
       want_q += (e.a_i * p.q + e.a_q * p.i) / 32768.0;
     }
-    const long long clock = first_clock + n / 2 + kLatency;
+    const long long clock = first_clock + n / 2 + bench.latency();
     if (clock >= (long long)bench.records().size()) break;
-    const Iq y = bench.records()[clock].out.sample[n & 1];
+    const Record &record = bench.records()[clock];
+    const Iq y = record.out.sample[n & 1];
+
+    // a clipped sample no longer shows the pulse, it must lie under its threshold instead
+    if (record.model_clipped[n & 1]) {
+      bench.note_landing_clipped();
+      if (int64_t(y.i) * y.i + int64_t(y.q) * y.q > int64_t(record.thresh) * record.thresh) {
+        if (bad < 3) bench.fail("sample " + std::to_string(n) + ": clipped above its threshold");
+        ++bad;
+      }
+      continue;
+    }
     const double got_i = s.samples[n].i - y.i, got_q = s.samples[n].q - y.q;
     if (std::fabs(got_i - want_i) > 3.0 || std::fabs(got_q - want_q) > 3.0) {
       if (bad < 3) {
@@ -464,7 +594,7 @@ long long play(Bench &bench, const Stimulus &s, const Plan &plan,
                const std::function<void(long long, Drive &)> &extra = nullptr) {
   const long long first = bench.now();
   const long long beats = s.valid.size();
-  for (long long t = 0; t < beats + kLatency + 4; ++t) {
+  for (long long t = 0; t < beats + bench.latency() + 4; ++t) {
     Drive d = idle_drive(plan);
     d.beat = s.beat(t);
     if (extra) extra(t, d);
@@ -477,6 +607,8 @@ struct Context {
   std::vector<std::string> args;
   int generators;
   int stage;
+  bool clip;
+  bool judge_invariant;
   std::string stimulus_path;
   std::string pulse_path;
   std::vector<uint32_t> pulse;
@@ -492,13 +624,24 @@ bool finish(Bench &bench, std::string &detail, bool extra_ok = true) {
   if (bench.bound_checks() == 0) {
     bench.fail("invariant never checked");
   }
+  if (bench.judging()) {
+    detail += ", invariant " + std::to_string(bench.judged()) + " judged, " +
+              std::to_string(bench.above_before_clip()) + " above the threshold before the clip, " +
+              std::to_string(bench.clipped()) + " clipped, " + std::to_string(bench.over().size()) +
+              " over the threshold by more than 1 LSB, " + std::to_string(bench.excused()) + " of them beside drops";
+    if (bench.landing_clipped()) detail += ", " + std::to_string(bench.landing_clipped()) + " clipped in the landing check";
+    if (bench.judged() == 0) bench.fail("invariant judged no sample");
+    if (bench.clip_expected() && bench.above_before_clip() == 0)
+      bench.fail("no sample above the threshold before the clip");
+  }
+  for (const auto &line : bench.reports()) detail += "\n    " + line;
   detail += bench.summary();
   return bench.passed() && extra_ok;
 }
 
 // isolated peaks at every point of a clock and every place in the grouping window
 bool test_isolated_peaks(Context &ctx, std::string &detail) {
-  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
   const std::vector<uint32_t> pulse = marked_pulse(ctx.pulse, 37);
   bool ok = true;
   long long episodes = 0;
@@ -560,7 +703,8 @@ bool test_isolated_peaks(Context &ctx, std::string &detail) {
 
 // threshold zero, so the excess is the whole peak and the gain sits at its limit
 bool test_zero_threshold(Context &ctx, std::string &detail) {
-  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
+  bench.expect_clip();
   const std::vector<uint32_t> pulse = marked_pulse(ctx.pulse, 13);
   Plan plan;
   plan.thresh = 0;
@@ -585,7 +729,7 @@ bool test_zero_threshold(Context &ctx, std::string &detail) {
 
 // the earlier of two equal candidates in a window is the peak
 bool test_window_tie(Context &ctx, std::string &detail) {
-  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
   const std::vector<uint32_t> pulse = marked_pulse(ctx.pulse, 19);
   Plan plan;
   plan.thresh = 8000;
@@ -612,7 +756,8 @@ bool test_window_tie(Context &ctx, std::string &detail) {
 
 // a cluster larger than the generators, every drop counted and logged
 bool test_cluster_drops(Context &ctx, std::string &detail) {
-  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
+  bench.expect_clip();
   Plan plan;
   plan.thresh = 8000;
   plan.cfg.window = 2;
@@ -674,7 +819,7 @@ bool test_cluster_drops(Context &ctx, std::string &detail) {
 
 // a plan change in mid-symbol, each pulse played from the one bank its beat selects
 bool test_plan_change(Context &ctx, std::string &detail) {
-  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
   std::vector<uint32_t> old_pulse = marked_pulse(ctx.pulse, 31);
   std::vector<uint32_t> new_pulse = marked_pulse(ctx.pulse, -31);
   Plan plan;
@@ -773,7 +918,7 @@ bool test_plan_change(Context &ctx, std::string &detail) {
 
 // reads of the shadow bank during a sustained cluster answer in four clocks with the written word
 bool test_shadow_read(Context &ctx, std::string &detail) {
-  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
   Plan plan;
   plan.thresh = 8000;
   plan.cfg.window = 2;
@@ -812,7 +957,7 @@ bool test_shadow_read(Context &ctx, std::string &detail) {
 
 // random traffic on a fixed seed, with window, bypass and valid changes
 bool random_traffic(Context &ctx, std::string &detail, uint64_t seed, bool with_flush) {
-  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
   std::mt19937_64 rng(seed);
   Plan plan;
   plan.thresh = 7000 + rng() % 3000;
@@ -891,7 +1036,7 @@ bool random_traffic(Context &ctx, std::string &detail, uint64_t seed, bool with_
         break;
       }
     if (first_in < 0) continue;
-    for (long long c = first + end; c < std::min(first_in + kLatency, bench.now()); ++c)
+    for (long long c = first + end; c < std::min(first_in + bench.latency(), bench.now()); ++c)
       if (bench.records()[c].out.valid) {
         bench.fail("valid output " + std::to_string(c - first_in) + " clocks after the first beat after flush");
         ok = false;
@@ -907,7 +1052,7 @@ bool random_traffic(Context &ctx, std::string &detail, uint64_t seed, bool with_
 
 // flush while a plan is in flight completes its flip
 bool test_flush_inflight(Context &ctx, std::string &detail) {
-  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
   Plan plan;
   plan.thresh = 9000;
   plan.cfg.window = 8;
@@ -955,7 +1100,8 @@ bool test_flush_inflight(Context &ctx, std::string &detail) {
 
 // pulses that push samples near full scale over it
 bool test_saturation(Context &ctx, std::string &detail) {
-  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
+  bench.expect_clip();
   Plan plan;
   plan.thresh = 6000;
   plan.cfg.window = 16;
@@ -978,7 +1124,7 @@ bool test_saturation(Context &ctx, std::string &detail) {
 // steps that drive the interpolated midpoints past full scale, both signs, so the
 // saturated midpoint is larger than the samples beside it and becomes the peak
 bool test_interp_saturation(Context &ctx, std::string &detail) {
-  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
   Plan plan;
   plan.thresh = 6000;
   plan.cfg.window = 4;
@@ -1012,7 +1158,7 @@ bool test_ofdm(Context &ctx, std::string &detail) {
     return false;
   }
 
-  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
   Plan plan;
   plan.thresh = 13723;
   plan.cfg.window = 8;
@@ -1032,7 +1178,8 @@ bool test_ofdm(Context &ctx, std::string &detail) {
 // peaks of one carrier, wider than the main lobe of the two-carrier pulse, so their
 // shoulders stay above threshold plus regrowth and only the input term of the bound holds
 bool test_shoulder_peaks(Context &ctx, std::string &detail) {
-  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
+  bench.expect_clip();
   Plan plan;
   plan.thresh = 8000;
   plan.cfg.window = 16;
@@ -1093,7 +1240,7 @@ bool test_rsqrt_accuracy(Context &, std::string &detail) {
 
 // reset in mid-traffic, then an access in the first clock after it
 bool test_reset_mid_traffic(Context &ctx, std::string &detail) {
-  Bench bench(ctx.args, ctx.generators, ctx.stage);
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
   Plan plan;
   plan.thresh = 8000;
   plan.cfg.window = 6;
@@ -1135,7 +1282,7 @@ bool test_reset_mid_traffic(Context &ctx, std::string &detail) {
     const Record &r = bench.records()[c];
     peaks += r.peak_det;
     if (r.bank) ok = false;
-    const long long t = c - first - kLatency;
+    const long long t = c - first - bench.latency();
     if (t < 0 || t >= (long long)s.valid.size()) continue;
     const Beat want = s.beat(t);
     if (r.out.valid != want.valid || r.out.sample[0] != want.sample[0] || r.out.sample[1] != want.sample[1]) ok = false;
@@ -1145,6 +1292,471 @@ bool test_reset_mid_traffic(Context &ctx, std::string &detail) {
   if (!ok) bench.fail("after reset: " + std::to_string(peaks) + " peaks, bank or samples differ");
   detail = std::to_string(compared) + " beats passed unchanged after reset,";
   return finish(bench, detail, ok);
+}
+
+// output clip
+
+int64_t power_of(const Iq &v) { return int64_t(v.i) * v.i + int64_t(v.q) * v.q; }
+
+// the record of the clock in which input beat t of a stimulus played from clock first leaves
+const Record &output_of(Bench &bench, long long first, long long t) {
+  return bench.records()[first + t + bench.latency()];
+}
+
+void set_run(Stimulus &s, long long from, long long length, const Iq &value) {
+  for (long long n = std::max(0LL, from); n < from + length && n < (long long)s.samples.size(); ++n)
+    s.samples[n] = value;
+}
+
+// a clipped sample lies under its threshold and within this distance of it, unclipped ones are unchanged
+constexpr double kClipShortfall = 10.0;
+
+bool clipped_right(const Iq &y, uint16_t thresh) {
+  const double magnitude = std::sqrt(double(power_of(y)));
+  const bool under = thresh == 0 ? y == Iq{} : power_of(y) < int64_t(thresh) * thresh;
+  return under && magnitude >= thresh - kClipShortfall;
+}
+
+// threshold 0 clips every sample to zero, 46341 and above lets even full scale through
+bool test_clip_threshold_edges(Context &ctx, std::string &detail) {
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
+  bench.expect_clip();
+  Plan plan;
+  plan.thresh = 0;
+  plan.cfg.window = 16;
+  load_banks(bench, plan, ctx.pulse, ctx.pulse);
+
+  std::mt19937_64 rng(61);
+  const long long beats = 700;
+  Stimulus s(beats);
+  add_noise(s, rng, 2000.0);
+  for (int p = 0; p < 8; ++p) add_spike(s, 140 * p + 60, 9000.0 + 2000.0 * p, p, p & 1);
+  const Iq corners[] = {{-32768, -32768}, {-32768, 0}, {0, -32768}, {32767, -32768}, {-32768, 32767}, {32767, 32767}};
+  for (int k = 0; k < 6; ++k) set_run(s, 1200 + 30 * k, 3, corners[k]);
+
+  long long nonzero = 0, zeroed = 0;
+  long long first = play(bench, s, plan);
+  for (long long t = 0; t < beats; ++t) {
+    const Record &r = output_of(bench, first, t);
+    for (int lane = 0; lane < 2 && r.out.valid; ++lane) nonzero += r.out.sample[lane] != Iq{};
+    zeroed += r.clip;
+  }
+
+  long long changed = 0, clipped_high = 0, peaks_high = 0;
+  for (uint16_t thresh : {uint16_t(46341), uint16_t(65535)}) {
+    plan.thresh = thresh;
+    flip_plan(bench, plan);
+    first = play(bench, s, plan);
+    for (long long t = 0; t < beats; ++t) {
+      const Record &r = output_of(bench, first, t);
+      const Beat want = s.beat(t);
+      changed += !r.out.valid || r.out.sample[0] != want.sample[0] || r.out.sample[1] != want.sample[1];
+    }
+    for (long long c = first; c < bench.now(); ++c) {
+      clipped_high += bench.records()[c].clip;
+      peaks_high += bench.records()[c].peak_det;
+    }
+  }
+  const bool ok = nonzero == 0 && zeroed > 0 && changed == 0 && clipped_high == 0 && peaks_high == 0;
+  if (!ok)
+    bench.fail("threshold 0: " + std::to_string(nonzero) + " nonzero samples, threshold 46341 and 65535: " +
+               std::to_string(changed) + " beats changed, " + std::to_string(clipped_high) + " clipped, " +
+               std::to_string(peaks_high) + " peaks");
+  detail = std::to_string(zeroed) + " samples clipped to zero at threshold 0, " + std::to_string(2 * beats) +
+           " beats unchanged at 46341 and 65535,";
+  return finish(bench, detail, ok);
+}
+
+// full-scale samples, and pulses that saturate samples before the clip
+bool test_clip_full_scale(Context &ctx, std::string &detail) {
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
+  bench.expect_clip();
+  Plan plan;
+  plan.thresh = 6000;
+  plan.cfg.window = 16;
+  load_banks(bench, plan, ctx.pulse, ctx.pulse);
+
+  Stimulus s(2600);
+  const Iq corners[] = {{-32768, -32768}, {-32768, 0}, {0, -32768}, {32767, -32768}, {-32768, 32767}, {32767, 32767}};
+  std::vector<long long> corner_at;
+  for (int k = 0; k < 6; ++k) {
+    corner_at.push_back(2 * (40 + 80 * k));
+    set_run(s, corner_at.back(), 4, corners[k]);
+  }
+  std::mt19937_64 rng(67);
+  for (long long n = 1200; n < 5000; n += 37 + rng() % 40) {
+    const double phase = (rng() % 628) / 100.0;
+    add_spike(s, n, 32000.0, phase, false);
+    for (int d = 1; d <= 4; ++d) add_spike(s, n + d, (d & 1 ? -1 : 1) * 31000.0, phase, false);
+  }
+  const long long first = play(bench, s, plan);
+
+  // a saturated sample has a full-scale part, far above the threshold, so it is clipped as well
+  long long saturated = 0, clipped = 0, both = 0, short_beats = 0, corner_wrong = 0;
+  for (long long c = first; c < bench.now(); ++c) {
+    const Record &r = bench.records()[c];
+    saturated += r.sat;
+    clipped += r.clip;
+    both += r.sat && r.clip;
+    short_beats += r.clip < r.sat;
+  }
+  for (long long n : corner_at)
+    for (long long k = 0; k < 4; ++k) {
+      const Record &r = output_of(bench, first, (n + k) / 2);
+      corner_wrong += !r.out.valid || !clipped_right(r.out.sample[(n + k) & 1], plan.thresh);
+    }
+  const bool ok = saturated > 0 && both > 0 && short_beats == 0 && corner_wrong == 0;
+  if (!ok)
+    bench.fail(std::to_string(short_beats) + " beats with fewer clipped than saturated samples, " +
+               std::to_string(corner_wrong) + " full-scale samples not clipped to the threshold");
+  detail = std::to_string(saturated) + " saturated samples, " + std::to_string(clipped) + " clipped, " +
+           std::to_string(both) + " beats with both,";
+  return finish(bench, detail, ok);
+}
+
+// runs of one value at a power of exactly T^2 and T^2 + 1, judged away from the peaks at their edges
+bool test_clip_power_edges(Context &ctx, std::string &detail) {
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
+  bench.expect_clip();
+  Plan plan;
+  plan.thresh = 20000;
+  plan.cfg.window = 16;
+  load_banks(bench, plan, ctx.pulse, ctx.pulse);
+
+  struct Case {
+    uint16_t thresh;
+    Iq value;
+  };
+  const std::vector<Case> cases = {{20000, {20000, 0}},  {20000, {20000, 1}},   {20000, {-12000, 16000}},
+                                   {20000, {1, -20000}}, {20000, {0, -20000}},  {20000, {-16000, -12001}},
+                                   {1, {1, 0}},          {1, {1, 1}},           {1, {0, -1}},
+                                   {1, {-1, 1}}};
+  const long long length = 300, gap = 100, edge = 80;
+  long long kept = 0, clipped = 0, wrong = 0, count_wrong = 0;
+  for (uint16_t thresh : {uint16_t(20000), uint16_t(1)}) {
+    plan.thresh = thresh;
+    flip_plan(bench, plan);
+    std::vector<std::pair<long long, Iq>> runs;
+    for (const Case &c : cases)
+      if (c.thresh == thresh) runs.emplace_back(gap + (long long)runs.size() * (length + gap), c.value);
+    Stimulus s((runs.size() * (length + gap) + gap) / 2 + 1);
+    for (const auto &run : runs) set_run(s, run.first, length, run.second);
+    const long long first = play(bench, s, plan);
+
+    const int64_t limit = int64_t(thresh) * thresh;
+    for (const auto &run : runs) {
+      const bool over = power_of(run.second) > limit;
+      for (long long n = run.first + edge; n < run.first + length - edge; ++n) {
+        const Record &r = output_of(bench, first, n / 2);
+        const Iq y = r.out.sample[n & 1];
+        if (over) {
+          ++clipped;
+          wrong += y == run.second || !clipped_right(y, thresh);
+        } else {
+          ++kept;
+          wrong += y != run.second;
+        }
+        if ((n & 1) && n - 1 >= run.first + edge) count_wrong += r.clip != (over ? 2 : 0);
+      }
+    }
+  }
+  const bool ok = wrong == 0 && count_wrong == 0 && kept > 0 && clipped > 0;
+  if (!ok)
+    bench.fail(std::to_string(wrong) + " samples and " + std::to_string(count_wrong) +
+               " o_clip counts wrong at powers T^2 and T^2 + 1");
+  detail = std::to_string(kept) + " samples at T^2 unchanged, " + std::to_string(clipped) + " at T^2 + 1 clipped,";
+  return finish(bench, detail, ok);
+}
+
+// a beat with bypass set leaves unchanged and unclipped, however far above the threshold
+bool test_clip_bypass(Context &ctx, std::string &detail) {
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
+  bench.expect_clip();
+  Plan plan;
+  plan.thresh = 8000;
+  plan.cfg.window = 8;
+  load_banks(bench, plan, ctx.pulse, ctx.pulse);
+
+  std::mt19937_64 rng(71);
+  const long long beats = 1600;
+  Stimulus s(beats);
+  add_noise(s, rng, 2500.0);
+  for (long long n = 50; n < 2 * beats; n += 120) add_spike(s, n, 15000.0, n * 0.01, n & 2);
+  for (long long n = 200; n < 2 * beats; n += 400) set_run(s, n, 40, Iq{-7200, 9600});
+  auto bypassed = [](long long t) {
+    return (t >= 300 && t < 420) || (t >= 800 && t < 803) || t % 97 == 0 || (t >= 1200 && t < 1260);
+  };
+  const long long first = play(bench, s, plan, [&](long long t, Drive &d) { d.cfg.bypass = bypassed(t); });
+
+  long long changed = 0, clipped_bypassed = 0, above = 0, bypassed_beats = 0;
+  for (long long t = 0; t < beats; ++t) {
+    if (!bypassed(t)) continue;
+    ++bypassed_beats;
+    const Record &r = output_of(bench, first, t);
+    const Beat want = s.beat(t);
+    changed += !r.out.valid || r.out.sample[0] != want.sample[0] || r.out.sample[1] != want.sample[1];
+    clipped_bypassed += r.clip;
+    for (int lane = 0; lane < 2; ++lane) above += power_of(want.sample[lane]) > int64_t(plan.thresh) * plan.thresh;
+  }
+  const bool ok = changed == 0 && clipped_bypassed == 0 && above > 0;
+  if (!ok)
+    bench.fail(std::to_string(changed) + " bypassed beats changed, " + std::to_string(clipped_bypassed) +
+               " bypassed samples clipped");
+  detail = std::to_string(bypassed_beats) + " bypassed beats with " + std::to_string(above) +
+           " samples above the threshold passed unchanged,";
+  return finish(bench, detail, ok);
+}
+
+// a plan marker inside runs above the threshold, each sample clipped against the threshold of its own beat
+bool test_clip_plan_marker(Context &ctx, std::string &detail) {
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
+  bench.expect_clip();
+  Plan plan;
+  plan.thresh = 12000;
+  plan.cfg.window = 8;
+  load_banks(bench, plan, ctx.pulse, ctx.pulse);
+
+  // magnitudes 10500 and 13000, between and above the two thresholds of each change
+  const Iq middle{8400, 6300}, high{-7800, 10400};
+  struct Run {
+    long long from, length;
+    Iq value;
+  };
+  const std::vector<Run> runs = {{100, 360, middle}, {540, 860, high}, {1500, 400, middle}};
+  const long long marker = 400, edge = 80;
+  long long kept = 0, clipped_before = 0, clipped_after = 0, wrong = 0, thresh_wrong = 0;
+
+  for (const auto &change : {std::make_pair(uint16_t(12000), uint16_t(9000)), std::make_pair(uint16_t(9000), uint16_t(11000))}) {
+    plan.thresh = change.first;
+    const uint16_t new_thresh = change.second;
+    Stimulus s(1000);
+    for (const Run &run : runs) set_run(s, run.from, run.length, run.value);
+
+    bool locked = false, done = false;
+    const long long first = play(bench, s, plan, [&](long long t, Drive &d) {
+      if (t > 0 && bench.records().back().plan_done) {
+        locked = false;
+        done = true;
+      }
+      if (t == marker - 10) locked = true;
+      d.lock = d.inflight = locked;
+      if (locked || done) d.thresh = new_thresh;
+      if (t == marker) d.beat.sym = d.beat.flip = true;
+    });
+    if (!done) bench.fail("no o_plan_done for the marker");
+
+    for (const Run &run : runs)
+      for (long long n = run.from + edge; n < run.from + run.length - edge; ++n) {
+        const long long t = n / 2;
+        const uint16_t thresh = t >= marker ? new_thresh : change.first;
+        const Record &r = output_of(bench, first, t);
+        const Iq y = r.out.sample[n & 1];
+        thresh_wrong += r.thresh != thresh;
+        if (power_of(run.value) <= int64_t(thresh) * thresh) {
+          ++kept;
+          wrong += y != run.value;
+        } else {
+          ++(t >= marker ? clipped_after : clipped_before);
+          wrong += !clipped_right(y, thresh);
+        }
+      }
+    plan.thresh = new_thresh;
+    for (int c = 0; c < 10; ++c) bench.clock(idle_drive(plan));
+  }
+  const bool ok = wrong == 0 && thresh_wrong == 0 && kept > 0 && clipped_before > 0 && clipped_after > 0;
+  if (!ok)
+    bench.fail(std::to_string(wrong) + " samples not clipped against their own beat's threshold, " +
+               std::to_string(thresh_wrong) + " beats with another threshold in the model");
+  detail = std::to_string(clipped_before) + " samples clipped before the marker, " + std::to_string(clipped_after) +
+           " after it, " + std::to_string(kept) + " unchanged,";
+  return finish(bench, detail, ok);
+}
+
+// plan markers closer together than the stage latency over one run between the thresholds, each beat
+// clipped against the threshold of the last marker at or before it
+bool clip_markers(Context &ctx, std::string &detail, const std::vector<uint16_t> &thresholds,
+                  const std::vector<long long> &markers) {
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
+  bench.expect_clip();
+  Plan plan;
+  plan.thresh = thresholds[0];
+  plan.cfg.window = 8;
+  load_banks(bench, plan, ctx.pulse, ctx.pulse);
+
+  // magnitude 10500
+  const Iq value{8400, 6300};
+  const long long from = 2 * markers.front() - 200, length = 2 * (markers.back() - markers.front()) + 400, edge = 80;
+  Stimulus s(markers.back() + 300);
+  set_run(s, from, length, value);
+
+  // locked from before the first marker until the last o_plan_done
+  size_t next = 0;
+  int done = 0;
+  uint16_t shadow = thresholds[0];
+  const long long first = play(bench, s, plan, [&](long long t, Drive &d) {
+    if (t > 0 && bench.records().back().plan_done) ++done;
+    if (next < markers.size() && t == markers[next] - 4) shadow = thresholds[next + 1];
+    d.lock = d.inflight = t >= markers.front() - 4 && done < (int)markers.size();
+    d.thresh = shadow;
+    if (next < markers.size() && t == markers[next]) {
+      d.beat.sym = d.beat.flip = true;
+      ++next;
+    }
+  });
+  if (done != (int)markers.size())
+    bench.fail(std::to_string(done) + " o_plan_done pulses for " + std::to_string(markers.size()) + " markers");
+
+  long long kept = 0, clipped = 0, wrong = 0, thresh_wrong = 0;
+  for (long long n = from + edge; n < from + length - edge; ++n) {
+    const long long t = n / 2;
+    size_t k = 0;
+    while (k < markers.size() && t >= markers[k]) ++k;
+    const uint16_t thresh = thresholds[k];
+    const Record &r = output_of(bench, first, t);
+    const Iq y = r.out.sample[n & 1];
+    thresh_wrong += r.thresh != thresh;
+    if (power_of(value) <= int64_t(thresh) * thresh) {
+      ++kept;
+      wrong += y != value;
+    } else {
+      ++clipped;
+      wrong += !clipped_right(y, thresh);
+    }
+  }
+  const bool ok = wrong == 0 && thresh_wrong == 0 && kept > 0 && clipped > 0;
+  if (!ok)
+    bench.fail(std::to_string(wrong) + " samples not clipped against their own beat's threshold, " +
+               std::to_string(thresh_wrong) + " beats with another threshold in the model");
+  detail = std::to_string(markers.size()) + " markers, " + std::to_string(kept) + " samples unchanged, " +
+           std::to_string(clipped) + " clipped,";
+  return finish(bench, detail, ok);
+}
+
+// flushes in clipped traffic: nothing leaves until the first new beat does, and clipping goes on after it
+bool test_clip_flush(Context &ctx, std::string &detail) {
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
+  bench.expect_clip();
+  Plan plan;
+  plan.thresh = 8000;
+  plan.cfg.window = 8;
+  load_banks(bench, plan, ctx.pulse, ctx.pulse);
+
+  std::mt19937_64 rng(73);
+  const long long beats = 2000;
+  Stimulus s(beats);
+  add_noise(s, rng, 3000.0);
+  for (long long n = 100; n < 2 * beats; n += 300) set_run(s, n, 60, Iq{6000, -8000});
+  const std::vector<std::pair<long long, long long>> flushes = {{600, 602}, {1300, 1300}, {1450, 1451}};
+  auto flushed = [&](long long t) {
+    for (const auto &f : flushes)
+      if (t >= f.first && t <= f.second) return true;
+    return false;
+  };
+  const long long first = play(bench, s, plan, [&](long long t, Drive &d) { d.flush = flushed(t); });
+
+  const long long latency = bench.latency();
+  long long wrong = 0, before = 0, after = 0;
+  for (const auto &f : flushes) {
+    // beats that arrived before the flush's reach still leave, the next ones are gone
+    for (long long c = f.first - 12; c <= f.first; ++c) wrong += !bench.records()[first + c].out.valid;
+    for (long long c = f.first + 1; c < f.second + 1 + latency; ++c) {
+      const Record &r = bench.records()[first + c];
+      wrong += r.out.valid || r.clip != 0 || r.out.sample[0] != Iq{} || r.out.sample[1] != Iq{};
+    }
+    if (!bench.records()[first + f.second + 1 + latency].out.valid) ++wrong;
+  }
+  for (long long c = 0; c < flushes.front().first; ++c) before += bench.records()[first + c].clip;
+  for (long long c = flushes.back().second + 1 + latency; c < beats + latency; ++c) after += bench.records()[first + c].clip;
+  const bool ok = wrong == 0 && before > 0 && after > 0;
+  if (!ok) bench.fail(std::to_string(wrong) + " clocks wrong around the flushes");
+  detail = std::to_string(before) + " samples clipped before the first flush, " + std::to_string(after) +
+           " after the last,";
+  return finish(bench, detail, ok);
+}
+
+// clusters denser than the generators: every drop counted and logged, and the output still under the threshold
+bool test_clip_dense_drops(Context &ctx, std::string &detail) {
+  Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
+  bench.expect_clip();
+  Plan plan;
+  plan.thresh = 8000;
+  plan.cfg.window = 2;
+  load_banks(bench, plan, ctx.pulse, marked_pulse(ctx.pulse, 20));
+
+  // peaks three clocks apart, a cluster of midpoint peaks among them
+  std::mt19937_64 rng(79);
+  const int clusters = 4, per_cluster = 40;
+  const long long spacing = 250;
+  Stimulus s(40 + clusters * spacing + 100);
+  std::vector<long long> centres;
+  std::vector<double> magnitudes;
+  for (int k = 0; k < clusters; ++k)
+    for (int p = 0; p < per_cluster; ++p) {
+      const long long n = 2 * (40 + k * spacing + 3 * p) + (p & 1);
+      const bool midpoint = k == 2;
+      add_spike(s, n, 12000.0 + rng() % 8000, (rng() % 628) / 100.0, midpoint);
+      centres.push_back(n);
+    }
+  for (long long n : centres) {
+    const long long j = 2 * n + (s.samples[n + 1] == s.samples[n] ? 1 : 0);
+    magnitudes.push_back(std::hypot(point_value(s, j, false), point_value(s, j, true)));
+  }
+
+  std::vector<long long> free_from(ctx.generators, -1000);
+  std::vector<size_t> expected_drops;
+  for (size_t p = 0; p < centres.size(); ++p) {
+    const long long n = centres[p];
+    bool found = false;
+    for (auto &f : free_from)
+      if (f <= n / 2) {
+        f = n / 2 + 64 + (n & 1);
+        found = true;
+        break;
+      }
+    if (!found) expected_drops.push_back(p);
+  }
+
+  const long long first = play(bench, s, plan);
+  long long valid_before = 0;
+  for (long long c = 0; c < first; ++c)
+    if (bench.records()[c].in.valid && !bench.records()[c].flush) valid_before += 2;
+
+  std::vector<DropRecord> logged;
+  long long det = 0, drop = 0;
+  for (long long c = first; c < bench.now(); ++c) {
+    const Record &r = bench.records()[c];
+    det += r.peak_det;
+    drop += r.peak_drop;
+    if (r.drop_valid) logged.push_back(r.drop);
+  }
+  bool ok = det == (long long)centres.size() && drop == (long long)expected_drops.size() &&
+            logged.size() == expected_drops.size();
+  for (size_t d = 0; ok && d < logged.size(); ++d) {
+    const size_t p = expected_drops[d];
+    if (logged[d].index != uint32_t(valid_before + centres[p]) || logged[d].stage != ctx.stage ||
+        std::fabs(logged[d].magnitude - magnitudes[p]) > 3.0)
+      ok = false;
+  }
+
+  // samples beside the drops that the clip brought under the threshold
+  std::set<long long> beside_drops;
+  for (size_t p : expected_drops)
+    for (long long n = std::max(0LL, centres[p] - kDropReach); n <= centres[p] + kDropReach; ++n) {
+      const Record &r = output_of(bench, first, n / 2);
+      if (power_of(r.unclipped[n & 1]) > int64_t(plan.thresh) * plan.thresh) beside_drops.insert(n);
+    }
+  const long long beside = beside_drops.size();
+  if (!ok)
+    bench.fail("peaks " + std::to_string(det) + " dropped " + std::to_string(drop) + " logged " +
+               std::to_string(logged.size()) + ", expected " + std::to_string(centres.size()) + "/" +
+               std::to_string(expected_drops.size()));
+  if (!bench.over().empty()) {
+    bench.fail(std::to_string(bench.over().size()) + " samples over the threshold, the clip allows none");
+    ok = false;
+  }
+  detail = std::to_string(drop) + " drops logged, " + std::to_string(beside) +
+           " samples beside them above the threshold before the clip,";
+  return finish(bench, detail, ok && drop > 0 && beside > 0);
 }
 
 struct Entry {
@@ -1172,6 +1784,7 @@ int main(int argc, char **argv) {
   std::string pulse_path, stimulus_path, result_file, known_path, only, suffix;
   int generators = 8;
   int stage = 0;
+  bool clip = false, judge_invariant = false;
   int thresh_override = -1, window_override = -1;
   for (int a = 1; a + 1 < argc; ++a) {
     if (!std::strcmp(argv[a], "--pulse")) pulse_path = argv[++a];
@@ -1181,12 +1794,15 @@ int main(int argc, char **argv) {
     else if (!std::strcmp(argv[a], "--only")) only = argv[++a];
     else if (!std::strcmp(argv[a], "--generators")) generators = std::atoi(argv[++a]);
     else if (!std::strcmp(argv[a], "--stage")) stage = std::atoi(argv[++a]);
+    else if (!std::strcmp(argv[a], "--clip")) clip = std::atoi(argv[++a]) != 0;
+    else if (!std::strcmp(argv[a], "--judge-invariant")) judge_invariant = std::atoi(argv[++a]) != 0;
     else if (!std::strcmp(argv[a], "--thresh")) thresh_override = std::atoi(argv[++a]);
     else if (!std::strcmp(argv[a], "--window")) window_override = std::atoi(argv[++a]);
     else if (!std::strcmp(argv[a], "--suffix")) suffix = argv[++a];
   }
 
-  Context ctx{args, generators, stage, stimulus_path, pulse_path, {}, thresh_override, window_override};
+  Context ctx{args, generators, stage, clip, judge_invariant, stimulus_path, pulse_path, {}, thresh_override,
+              window_override};
   try {
     ctx.pulse = load_pulse(pulse_path);
   } catch (const std::exception &e) {
@@ -1195,7 +1811,7 @@ int main(int argc, char **argv) {
     return 1;
   }
 
-  const std::vector<Entry> tests = {
+  std::vector<Entry> tests = {
       {"isolated_peaks", test_isolated_peaks},
       {"window_tie", test_window_tie},
       {"zero_threshold", test_zero_threshold},
@@ -1215,6 +1831,24 @@ int main(int argc, char **argv) {
       {"shoulder_peaks", test_shoulder_peaks},
       {"rsqrt_accuracy", test_rsqrt_accuracy},
   };
+  const std::vector<Entry> clip_tests = {
+      {"clip_threshold_edges", test_clip_threshold_edges},
+      {"clip_full_scale", test_clip_full_scale},
+      {"clip_power_edges", test_clip_power_edges},
+      {"clip_bypass", test_clip_bypass},
+      {"clip_plan_marker", test_clip_plan_marker},
+      // two markers 40 clocks apart, the second as soon as the first one's o_plan_done allows
+      {"clip_close_markers",
+       [](Context &c, std::string &d) { return clip_markers(c, d, {11000, 12000, 9000}, {300, 340}); }},
+      // four markers 20 clocks apart under one lock
+      {"clip_marker_burst", [](Context &c, std::string &d) {
+         return clip_markers(c, d, {11000, 12000, 9000, 11500, 9500}, {300, 320, 340, 360});
+       }},
+      {"clip_flush", test_clip_flush},
+      {"clip_dense_drops", test_clip_dense_drops},
+  };
+  if (clip || judge_invariant) tests.insert(tests.end(), clip_tests.begin(), clip_tests.end());
+  else std::printf("clip tests not run: the stage is built without the output clip\n");
 
   const std::set<std::string> known = known_path.empty() ? std::set<std::string>{} : known_issues(known_path);
   int passed = 0, failed = 0;
