@@ -1575,7 +1575,7 @@ bool test_clip_plan_marker(Context &ctx, std::string &detail) {
 // plan markers closer together than the stage latency over one run between the thresholds, each beat
 // clipped against the threshold of the last marker at or before it
 bool clip_markers(Context &ctx, std::string &detail, const std::vector<uint16_t> &thresholds,
-                  const std::vector<long long> &markers) {
+                  const std::vector<long long> &markers, bool lock_each) {
   Bench bench(ctx.args, ctx.generators, ctx.stage, ctx.clip, ctx.judge_invariant);
   bench.expect_clip();
   Plan plan;
@@ -1589,14 +1589,23 @@ bool clip_markers(Context &ctx, std::string &detail, const std::vector<uint16_t>
   Stimulus s(markers.back() + 300);
   set_run(s, from, length, value);
 
-  // locked from before the first marker until the last o_plan_done
+  // locked from the clock before each marker until its o_plan_done, as the chain's plan lock does,
+  // or from before the first marker until the last o_plan_done
   size_t next = 0;
   int done = 0;
+  bool locked = false;
   uint16_t shadow = thresholds[0];
   const long long first = play(bench, s, plan, [&](long long t, Drive &d) {
-    if (t > 0 && bench.records().back().plan_done) ++done;
-    if (next < markers.size() && t == markers[next] - 4) shadow = thresholds[next + 1];
-    d.lock = d.inflight = t >= markers.front() - 4 && done < (int)markers.size();
+    if (t > 0 && bench.records().back().plan_done) {
+      ++done;
+      if (lock_each) locked = false;
+    }
+    if (next < markers.size() && t == markers[next] - 1) {
+      shadow = thresholds[next + 1];
+      locked = true;
+    }
+    if (!lock_each) locked = t >= markers.front() - 1 && done < (int)markers.size();
+    d.lock = d.inflight = locked;
     d.thresh = shadow;
     if (next < markers.size() && t == markers[next]) {
       d.beat.sym = d.beat.flip = true;
@@ -1837,12 +1846,15 @@ int main(int argc, char **argv) {
       {"clip_power_edges", test_clip_power_edges},
       {"clip_bypass", test_clip_bypass},
       {"clip_plan_marker", test_clip_plan_marker},
-      // two markers 40 clocks apart, the second as soon as the first one's o_plan_done allows
       {"clip_close_markers",
-       [](Context &c, std::string &d) { return clip_markers(c, d, {11000, 12000, 9000}, {300, 340}); }},
-      // four markers 20 clocks apart under one lock
+       [](Context &c, std::string &d) { return clip_markers(c, d, {11000, 12000, 9000}, {300, 340}, true); }},
+      // four markers 20 clocks apart under one lock, closer than the plan lock lets them come
       {"clip_marker_burst", [](Context &c, std::string &d) {
-         return clip_markers(c, d, {11000, 12000, 9000, 11500, 9500}, {300, 320, 340, 360});
+         return clip_markers(c, d, {11000, 12000, 9000, 11500, 9500}, {300, 320, 340, 360}, false);
+       }},
+      // four markers as close as the plan lock allows, the lock low for one clock after each o_plan_done
+      {"clip_markers_lock_spacing", [](Context &c, std::string &d) {
+         return clip_markers(c, d, {11000, 12000, 9000, 11500, 9500}, {300, 337, 374, 411}, true);
        }},
       {"clip_flush", test_clip_flush},
       {"clip_dense_drops", test_clip_dense_drops},
