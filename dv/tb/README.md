@@ -34,11 +34,11 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 
 | test | what it covers |
 |---|---|
-| reg_reset_values | reset value of every register, among them CRB_ID and CRB_VERSION, whose values the model takes from sw/crb_dfe_regs.h; pslverr on every unmapped and misaligned address |
+| reg_reset_values | reset value of every register, among them CRB_ID and CRB_VERSION, whose values the model takes from sw/crb_dfe_regs.h; pslverr on every unmapped and misaligned address; CRB_CH_CNT_CFR_CLIP of every built stage reads 0 and is in the register list that the register tests sweep |
 | reg_access | random values and byte strobes on every register, refused out-of-range fields, plan lock and swap refusals, chain reset bits |
 | reg_random | 3000 random reads and writes across mapped and unmapped addresses |
 | reg_irq | underflow and strobe error interrupts, enables, W1C, counter clear |
-| clear_race | counter clears, W1C and drop log clears landing on every phase of a steady stream of events |
+| clear_race | counter clears, W1C and drop log clears landing on every phase of a steady stream of events; each read after a clear of the last stage's CRB_CH_CNT_CFR_CLIP equals the samples that the model's last stage clipped from the clock before the clearing edge, and every other stage's counter reads 0 |
 | axi_bursts | every shadow word written and read back, INCR of every length 1 to 256, WRAP of 2 to 16 from every start, FIXED, throttled and back to back |
 | axi_errors | DECERR for unmapped, capture, missing chains, branches and stages; SLVERR for size, burst type, WRAP length, misaligned start, partial `wstrb`, pending swap and locked plan; per-beat answers across a branch boundary |
 | axi_wrap_fixed | WRAP of 2, 4, 8 and 16 beats from every start of its window on a LUT bank, a pulse bank and both capture buffers, FIXED of 1 to 256 beats on each with a partial `wstrb` on the last beat, every ID on accepted, SLVERR and DECERR bursts; every beat is also judged against the memory map and the words the test wrote |
@@ -46,7 +46,7 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | axi_arbitration | AR and AW rising in one clock on a free port, reads into a stream of writes, writes into a stream of reads, both streams at once and a throttled mix; every grant, ready, write beat, write response and first read beat checked against the Order and timing rules in every clock, with no path from an input to a ready or valid output in the same clock; a read waits at most 26 clocks behind 16-beat writes and 49 in the mixed stream, and no write is passed by more than one later read |
 | axi_stall | `rready` low for 1 to 300 clocks from each of the first twelve beats of a read, `bready` low for up to 316 clocks around the write response, and both at 10 % for long bursts; R fields zero while `rvalid` is low |
 | apb_corners | every `i_pstrb` pattern on every RW register, with the merged value checked on five full-width ones; RO writes answered without error and ignored; reserved bits read 0 after a write of ones; W1C and WC under every pattern, WO registers read 0 and act only with `i_pstrb[0]`; write and read with no idle clock; every `i_pprot` value on accepted and refused reads and writes |
-| apb_window | every word of 0x0000 to 0xFFFF read, each refused one also written, and misaligned reads and writes in every 4 KiB block; the reserved external blocks and the unbuilt chains answer nothing |
+| apb_window | every word of 0x0000 to 0xFFFF read, each refused one also written, and misaligned reads and writes in every 4 KiB block; the reserved external blocks and the unbuilt chains answer nothing; CRB_CH_CNT_CFR_CLIP at 0x1AC + 0x10 x s answers exactly for s < NUM_STAGES |
 | reset_sweep | full reset in every clock of an APB write and of 8-beat AXI write and read bursts, with the manager dropping its valids in reset and with one holding them through it; a write keeps exactly the beats that reached the bank before the first reset clock, no response follows the reset, and the first APB transfer, AXI read and AXI write after it start in the first clock and are accepted in the second |
 | datapath_single, datapath_multi, datapath_saturate | one to four carriers per chain at several frequencies and gains, CFR and DPD bypassed, combiner saturation |
 | reset_midtraffic | full reset at a random point of stream, APB and AXI traffic; APB read, AXI read and AXI write in the first clock after the reset |
@@ -87,10 +87,11 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | cfr_thresh_limits | threshold 0xFFFF on every active stage with a saturated combiner finds no peak; threshold 0 on stage 0 with noise-like carriers fills the drop log past 16 entries (OVERFLOW, every entry from stage 0); every stage bypassed detects nothing and a cleared log stays empty; stage 1 bypassed between two active stages detects nothing while both others do and fill the log again, with no entry from stage 1 |
 | cfr_ctrl_toggle | window (2 to 16) and bypass of a random stage rewritten every 5 to 45 clocks under traffic, with thresholds under the peaks on every stage |
 | cfr_thresh_exact | a periodic low-level carrier at 0 Hz; the threshold is set to the root of a local maximum whose power is a perfect square, and the test requires local maxima that meet the threshold exactly with no point above it within 8 points, so that a comparison taking P >= T^2 would change the peak count |
+| cfr_clip_drops | the output invariant of the CFR chapter on the stimulus of shipped_cfr_clip, with both carriers of the reduced build at +0x18000000 and -0x18000000 and I and Q uniform in ±3677 (the power of one carrier at ±5200), so that the two generators drop peaks; besides the checks of shipped_cfr_clip, every chain must have a dropped peak read back from the drop log |
 | pulse_swap_consecutive | a new pulse, new thresholds and a plan arm after every flip, so that the pulse bank and the thresholds change at eight consecutive strobes with CFR active; a pulse write right after each arm is refused |
 | dpd_tap_sweep | 20 swaps at consecutive markers that give every branch every data delay 0 to 3 with every lag -2 to +2 on tables that rise with the index; CRB_CH_DPD_TAP_ACTIVE read back after each |
 | dpd_swap_extremes | a bank of Q2.14 extremes (0x7FFF and 0x8000) and a bank of unity on every branch, whose sum saturates; a swap at eight consecutive markers with DPD_BYPASS switched while each waits, a second request refused; no saturation counted while bypassed, some with each bank |
-| marker_edges | a plan arm applied from 6 clocks before to 6 clocks after clock u + 1 of a strobe in clock u, and a LUT swap request from 6 clocks before to 6 clocks after u + 24 + 76 x NUM_STAGES + 5, the last clock whose request is pending when the marker reaches the decision stage; the pulse bank or the LUT bank must flip for that strobe exactly when the request is not late |
+| marker_edges | a plan arm applied from 6 clocks before to 6 clocks after clock u + 1 of a strobe in clock u, and a LUT swap request from 6 clocks before to 6 clocks after u + 24 + 76 x (NUM_STAGES - 1) + 89 + 18 + 5, the last clock whose request is pending when the marker reaches the decision stage; the pulse bank or the LUT bank must flip for that strobe exactly when the request is not late |
 | tdd_ramp_corners | a one-sample ramp with the downlink changing at every slot; a 1024-sample ramp with a 300-clock TDD period, where the gate never opens fully; the ramp code lowered in a ramp up and raised in a ramp down |
 | oc_trip_ramp | a power trip in the middle of a 1024-sample ramp up, cleared in the middle of the ramp down with the downlink on, after which the gate opens in less than a full ramp |
 | flush_mid_ramp | chain 0 reset half way up or down a 1024-sample ramp while CFR stage 0 drops peaks and the predistorter runs with leads and lags; the first downlink beat after the reset starts a complete ramp of 512 clocks |
@@ -99,6 +100,7 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | smoke, smoke_changes | datapath, and mixed changes over 40,000 clocks, on the shipped build (smoke_changes also on the reduced one) |
 | shipped_carriers | shipped build: a different four-carrier plan on every chain. Carriers 2 and 3 of chains 2 and 3 are starved one at a time, and each must be the only carrier of its chain that underflows and, with only its underflow enabled, the only source of `o_irq` and of its chain's bit in CRB_IRQ_STATUS. A plan change on chain 3 sets PLAN_DONE there only and locks no other chain. Chain 3 is reset while the others run, and chain 2 takes a plan as chain 3 restarts, with every DAC port at one beat per clock. Random plans with pausing sources follow on chains 2 and 3, and carrier 3 of chain 3 at gain 0xFFFF must count gain saturations |
 | shipped_cfr_generators | shipped build: two tones per chain with thresholds under every envelope peak, CFR windows of 16 and then 2. From the model's peak events the testbench finds at least three generators busy at once with windows of 16 and all eight with windows of 2, never more than eight, and no drop with a generator free (a drop needs eight allocations in the 64 clocks before it). Drop counters, statistics counters, PEAK_DROP and the drop log are read on every chain. A pulse bank flip on chain 3 with its generators busy refuses writes through the lock and the drain and accepts them after it |
+| shipped_cfr_clip | shipped build: full reset of three clocks, strobes from clock 10 every 180 clocks, both pulse banks of every stage holding the same real Hamming-windowed sinc (zeros 3 taps apart), then a plan with thresholds 9500, 9000 and 8500 and windows of 16, with carrier 0 of every chain at 0x18000000 and I and Q uniform in ±5200 in every clock, for 12,000 clocks. Every DAC sample from the plan's first sample at the port has a magnitude of at most 8500 + 1 LSB, unless a dropped peak of its chain has its centre within 64 samples, and each such sample is printed with its peak. Each DAC sample must equal the sample of the model's last stage output 49 clocks and one sample earlier (the conditioner's delay at reset), which gives its sample index. CRB_CH_CNT_CFR_CLIP of the last stage must be non-zero and equal to the model's count on every chain, the other stages' counters must read 0 while their outputs pass their thresholds, every dropped peak must be counted in CRB_CH_CNT_PEAK_DROP, and the drop log, read and cleared every 2,000 clocks, must hold the records of the dropped peaks |
 | shipped_lut_branches | shipped build: four rounds of twelve distinct non-identity tables and branch delays on chains 2 and 3, reaching every data delay and lag, with branch 11 at data delays 0 and 3 and lags -2 and +2. The shadow tables and DPD_TAP are read back before each swap, and the bank flip, DPD_TAP_ACTIVE and the active tables are checked after it |
 | shipped_adapt_subset | shipped build: continuous adaptation enabled on chains 1 and 3 selects 1, 3 and 1. Enabling 0 and 2 instead aborts the iteration on chain 1 and selects 2, then 0. `o_obs_chain_sel` shows the selected chain in every step, and CRB_ADAPT_CNT_DONE, the LUT banks and CRB_ADAPT_LAST_RESULT show completed swaps on chains 1, 2 and 3 and none on chain 0 |
 | shipped_chain_map | shipped build, no symbol strobes: every RW register of the four chain blocks written with a legal random value, then read back once every chain is written, with the bits of the field tables of the interface chapter; every other register of each block read, written with all ones and read again without an error, DPD_TAP_ACTIVE unchanged; the first two and the last two words of every LUT branch and pulse stage of every chain written, then read back once all are written; a plan arm and a swap request on one chain at a time set PLAN_ARMED, PLAN_LOCK and SWAP_PENDING of that chain only, PLAN_ARM and SWAP read 0, a plan write to the armed chain is refused, and chain 3 then refuses LUT and pulse writes |
