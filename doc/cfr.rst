@@ -574,10 +574,10 @@ its point is the operating point of ``make cfr-target``.
    * - 58 dB, RTL (``cfr-target``)
      - 25
      - 7.95, 7.50, 7.45
-     - 7.50
+     - 7.49
      - not measured
      - 2.59 / 2.58
-     - 59.4
+     - 59.3
    * - 58 dB, twin
      - 25
      - 7.95, 7.50, 7.45
@@ -609,7 +609,10 @@ its point is the operating point of ``make cfr-target``.
 
 Every point of the table has a window of 16 and drops no peak. The PAPR at
 4x is measured on the output interpolated by four through a zero-padded FFT
-of the whole record and is given for comparison only.
+of the whole record and is given for comparison only. The RTL row includes
+the output clip of the last stage, which acts on 498 of the 737,284 output
+samples. The twin rows were measured with a twin whose last stage did not
+clip, and ``make cfr-sweep`` has not been run again since.
 
 In-band references
 ~~~~~~~~~~~~~~~~~~
