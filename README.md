@@ -21,14 +21,14 @@ Crabapple-DFE is the transmit digital front end of a 4T4R 5G NR TDD radio unit, 
 
 - Four transmit chains, each with four carrier ports (AXI4-Stream, 16-bit I/Q at 122.88 Msps, 8-entry FIFO per port) and one 64-bit DAC port at two samples per clock.
 - Carrier upconverter: per-carrier gain, 47-tap half-band and x3 polyphase interpolation, 32-bit NCO with a quarter-wave table and first-order correction, combiner. Carrier plans are shadowed, armed by software and applied at a symbol strobe with no output gap. Every saturation point reports events.
-- Crest factor reduction: three peak-cancellation stages with x2 interpolated peak search, a grouping window of 2 to 16 samples, eight pulse generators per stage, 128-tap pulses from shadowed pulse banks, dropped-peak counters and a 16-entry drop log.
+- Crest factor reduction: three peak-cancellation stages with x2 interpolated peak search, a grouping window of 2 to 16 samples, eight pulse generators per stage, 128-tap pulses from shadowed pulse banks, dropped-peak counters and a 16-entry drop log. The last stage clips its output to its threshold and counts the clipped samples, so the CFR output never exceeds that threshold.
 - DPD actuator: twelve LUT branches with memory depth 4 and lag/lead -2 to +2, ping-pong banks swapped at a symbol marker together with their branch delays, an engine write port of one entry of every branch per clock, bypass.
 - Concurrent dual-band predistortion datapath: a band splitter per chain (fixed 43-tap Hilbert filter, the other half at least 60 dB down outside guard bands of ±34.32 MHz around 0 and ±fs/2, u_A + u_B equal to u exactly) feeds the actuator u, u_A and u_B. Each branch takes its signal from u, u_A or u_B and its table index from the magnitude of u, u_A, u_B or the joint magnitude of both bands, set with its delays in the shadow and active branch settings, so a change between one-band and two-band tables is an ordinary LUT swap at a symbol marker. The adaptation engine still fits one-band tables (two-band adaptation is not built yet, see the known issues).
 - Output conditioner: integer and 1/64-sample Farrow delay, gain, IQ-imbalance matrix, DC offset, raised-cosine TDD ramps of 1 to 1024 samples, protection trip, saturation counters.
 - Adaptation engine, indirect learning over up to 24 GMP basis functions: capture of 16,384 samples of the DPD output and the observation with switch-settling holdoff and lead-in, coarse lag by cross-correlation, fine delay, inverse loop gain and quality, correlation accumulation in block floating point on 64 complex MAC lanes, damped Cholesky in a 36-bit floating-point format with an ill-conditioning flag, LUT synthesis held above the fitted peak, round robin over the enabled chains with ten rejection reasons and a programmable lead-in time-out, LUT ownership by handshake, an adaptation reset of its own, and capture-only mode for software.
 - Statistics on one selectable chain and tap (CCDF over sixteen thresholds, power, peak), per-stage peak counts and upconverter saturation counts; per-chain power and power-ratio protection with alarms.
 - Control: APB4 register file with counters, sticky interrupt status, per-chain resets and external register blocks; AXI4 subordinate (INCR, WRAP, FIXED, up to 256 beats) for the LUT, pulse and capture memories, with reads and writes served fairly; C register header `sw/crb_dfe_regs.h`.
-- End-to-end latency from symbol strobe to DAC port: 301 clocks.
+- End-to-end latency from symbol strobe to DAC port: 314 clocks.
 
 ## Documents
 
@@ -75,9 +75,9 @@ Measured on this repository's own testbenches. Each figure names the make target
 | the same through a second PA model (Wiener-Hammerstein, stronger memory), 33.0 dBc uncorrected | at least 48 dBc | 53.4 / 54.5 / 54.3 / 54.5 dBc | `make adapt-target-wiener` |
 | NMSE of the PA model output after five iterations, after the best delay (to 1/64 sample) and complex gain | at most -38 dB | -48.6 / -50.4 / -47.5 / -57.3 dB; second seed -48.7 / -50.5 / -47.4 / -57.4 dB; second PA -45.3 / -46.1 / -44.7 / -47.7 dB. After the best whole-sample delay the first PA gives -35.0 / -36.6 / -38.8 / -36.3 dB, because its own group delay of 0.027 sample then counts as error | `make adapt-target`, `make adapt-target-seed2`, `make adapt-target-wiener` |
 | clocks from capture start to LUT swap, every chain | at most 150,000 | 89,427 to 89,755 in all three runs | `make adapt-target` and its two variants |
-| PAPR at 0.01 % CCDF and CFR-added EVM per carrier | 7.5 dB and 2.0 % | 7.50 dB and 2.59 % / 2.58 %, **missed** (ACLR 59.4 dB) | `make cfr-target` |
+| PAPR at 0.01 % CCDF and CFR-added EVM per carrier | 7.5 dB and 2.0 % | 7.49 dB and 2.59 % / 2.58 %, **missed** (ACLR 59.3 dB, 498 samples clipped by the last stage) | `make cfr-target` |
 | lowest EVM at 7.5 dB PAPR of an ideal CFR whose correction stays on the occupied subcarriers, same signal | (bound, no target) | 2.36 % / 2.36 %, so no in-band CFR reaches 2.0 % on this signal; peak cancellation reaches 2.07 % only at a CFR-added ACLR of 45.4 dB | `make cfr-sweep` |
-| CFR output bound, three seeds of eight slots, three stages | no sample over | none of 26,542,116 | `make cfr-bound` |
+| CFR output above the last stage's threshold by more than 1 LSB, other than at a counted, dropped peak | no sample | none of 737,284 at the operating point and none of 8,847,372 in three further seeds of eight slots (no peak dropped); the unit bench's clip build, none of 222,594; at the DAC port, none of 61,724 on the shipped build (one carrier, thresholds 9500 / 9000 / 8500) and none of 38,062 per seed on the reduced build with 20 to 28 dropped peaks, where the RTL before the clip left 15 uncovered samples (up to 436 LSB over) and 15 / 30 | `make cfr-target`, `make cfr-bound`, `make cfr-unit`, `make tb-smoke` (shipped_cfr_clip), `make tb-test` (cfr_clip_drops) |
 | upconverter images and NCO spurs, RTL output | 70 dB and 90 dB below the carrier | -86.5 dBc and -113.5 dBc | `make duc-spectrum` |
 | accumulator and solver durations | 52,000 and 8,000 clocks | 49,828 and 4,933 | `make accum-unit`, `make solver-unit` |
 | alignment estimate, start to estimates | 22,000 clocks | 21,118 | `make tb-test` (assertion a_estimation_clocks) |
