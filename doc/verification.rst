@@ -17,10 +17,10 @@ Testbenches
      - ``crb_dfe_top`` in lockstep with the model of the whole block, with carrier sources that jitter and pause, DAC sinks with programmable ``tready``, APB4 and AXI4 managers, a timing generator and a cycle watchdog
      - reduced (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches) and shipped (4, 4, 3, 8, 12)
    * - CFR stage
-     - ``crb_cfr_stage`` against the bit-exact stage model, with the output invariant checked in every test
-     - stage 0 with 8 generators, stage 2 with 2 generators
+     - ``crb_cfr_stage`` against the bit-exact stage model, with the output bound checked in every test and the output invariant judged in every test of the clip build
+     - stage 0 with 8 generators, stage 2 with 2 generators and the output clip
    * - CFR chain
-     - three stages on the two-carrier OFDM stimulus, against the bit-exact model and the floating-point twin
+     - three stages, the last with the output clip, on the two-carrier OFDM stimulus, against the bit-exact model and the floating-point twin
      - shipped size
    * - DPD actuator
      - ``crb_dpd_actuator`` against its bit-exact model, with a bank signature check of its own
@@ -63,7 +63,7 @@ These are checked in every clock of every test where the unit is present.
    * - bank ownership, pulse
      - stage assertions (no generator mixes banks, no write to a bank in use) and refusals while locked or draining compared with the model
    * - CFR output above threshold only at counted, dropped peaks
-     - the bound of the CFR chapter, section Output invariant, checked on every valid output sample with no exemption in ``cfr-unit``, ``cfr-target`` and ``cfr-bound``; shoulders of allocated peaks can stay above threshold plus regrowth, which the known-issues list records
+     - every valid output sample of the last stage with ``bypass`` low must stay within the threshold of its beat plus one LSB of magnitude, or lie within 64 samples of the centre of a counted, dropped peak of any stage (CFR chapter, section Output invariant). The invariant itself is judged on every such sample by the clip build of ``cfr-unit``, by ``cfr-target`` and ``cfr-bound``, and at the DAC port by ``tb-smoke:shipped_cfr_clip`` and ``tb-test:cfr_clip_drops``, and not by the other top-level tests. The output bound of the same section stays as a check of the model arithmetic, on every valid sample in ``cfr-unit`` and of every stage in ``cfr-target`` and ``cfr-bound``, taken before the last stage's clip.
    * - Hermitian accumulated matrix
      - accumulator assertion on every diagonal write, and every entry of the problem memory compared with the model and, as the conjugate pair, with the floating-point fit in every accumulator test
 
@@ -128,6 +128,12 @@ Test plan
    * - CFR settings at their limits: grouping windows of 2 and 16, thresholds at the ends of their range and exactly at a peak's power, stages bypassed alone or together, settings rewritten under traffic
      - top: cfr_window_limits, cfr_thresh_limits, cfr_thresh_exact, cfr_ctrl_toggle
      - passing
+   * - last CFR stage within its threshold plus 1 LSB outside counted, dropped peaks, every clipped sample counted: thresholds of 0 and 46341, full scale and saturation before the clip, powers of exactly T^2 and T^2 + 1, bypassed beats, plan markers inside clipped runs and as close as the plan lock allows, flushes, clusters denser than the generators, and one carrier under thresholds of 9500, 9000 and 8500 at the DAC port
+     - unit: CFR clip_threshold_edges, clip_full_scale, clip_power_edges, clip_bypass, clip_plan_marker, clip_close_markers, clip_markers_lock_spacing, clip_marker_burst, clip_flush, clip_dense_drops and every other test of the clip build; top: cfr_clip_drops; shipped: shipped_cfr_clip; ``make cfr-target``, ``make cfr-bound``
+     - passing in runs of their own targets on the RTL of revision ``4fb80ae``, not yet in a ``make test`` run. clip_marker_burst (four markers 20 clocks apart, outside the two-marker limit of the CFR chapter) fails and is listed as a known issue
+   * - CRB_CH_CNT_CFR_CLIP of every built stage: reset value, address window, access in the register sweeps and on every chain of the shipped build, a clear in the clock of clipped samples, zero in every stage but the last
+     - top: reg_reset_values, reg_access, reg_random, apb_corners, apb_window, clear_race, cfr_stage0, cfr_active, cfr_clip_drops; shipped: shipped_chain_map, shipped_cfr_clip
+     - not yet in a ``make test`` run
    * - pulse bank swap with no pulse mixing banks, writes refused while locked or draining
      - unit: CFR plan_change_mid_symbol; top: pulse_bank_flip, pulse_race, pulse_swap_consecutive
      - passing
@@ -143,6 +149,9 @@ Test plan
    * - the last clock of a plan arm and of a swap request that still reaches a strobe
      - top: marker_edges
      - passing
+   * - marker latency of the interface chapter, section Latency (314 clocks from strobe to DAC port), taken from one table of the testbench by every test that times a marker against its strobe
+     - top: marker_edges, dl_edge_latency, lut_read_at_swap, tdd_strobe_edges, dualband_swap_plan, dualband_markers
+     - not yet in a ``make test`` run at 314 clocks
    * - requests that meet on one register, memory word or protocol state, placed in the clock that the concurrent request tables of the interface and adaptation engine chapters name, with the meeting itself checked in each case
      - top: plan_release_write, swap_done_write, flush_plan_events, flush_strobe_edge, underflow_clear_race, droplog_clear_race, droplog_clear_two_stages, lut_read_swap_edge, pulse_read_flip_edge, lut_own_edge, start_state_edge, obs_select_handover, engine_end_races, setting_selection_edge, engine_swap_done_races, adapt_reset_swap_done_races, chain_reset_swap_done_races, basis_capture_edge, check_threshold_edge, strobe_err_clear_race, capture_own_edge, capture_setting_edge, rho_start_edge, solver_start_edge, solver_damping_start_edge, solver_threshold_start_edge, obs_delay_start_edge
      - passing
@@ -1418,9 +1427,9 @@ it works out without the model.
      - a constant input and seven swaps to tables on u, u_A, u_B and every
        index, with the conditioner's integer delay D at 0 to 3: the last old
        and the first new DAC sample are sample D and D + 1 counted from
-       sample[0] of the beat in clock u + 301, u being the strobe. Downlink
+       sample[0] of the beat in clock u + 314, u being the strobe. Downlink
        edges on the slot grid with ramp codes 0, 2, 5 and 10 under a two-band
-       table: every gated sample from clock u + 299 on follows the gate
+       table: every gated sample from clock u + 312 on follows the gate
        formula. The expected words come from the split of a constant, whose
        Hilbert sums are zero.
    * - dualband_split_response
@@ -1462,7 +1471,9 @@ it works out without the model.
        plan at the same strobe; lowest half power -20.9 dBFS
    * - dualband_markers
      - ``make tb-test``
-     - passed in 11 s; 14 swaps and 16 downlink edges at L = 301
+     - passed in 11 s; 14 swaps and 16 downlink edges at L = 301, before
+       the output clip of the last CFR stage. No run at L = 314 is recorded
+       yet.
    * - dualband_split_response
      - ``make tb-test``
      - passed in 12 s; the other half at most -71.2 dB, passing u_A and
@@ -2188,10 +2199,26 @@ Results
      - 48 dBc, -38 dB, 150,000
      - 53.38 to 54.52 dBc, -44.70 to -47.66 dB, 89,427 to 89,755
      - ``adapt-target-wiener``
-   * - CFR output bound on every valid sample, three seeds of eight slots
-     - no sample over
-     - none of 26,542,116
+   * - CFR output invariant on every valid sample of the last stage, three seeds of eight slots
+     - no sample over its threshold plus 1 LSB except within 64 samples of a counted, dropped peak
+     - no violation in 8,847,372 samples judged and none over the threshold plus 1 LSB, with 1,878, 1,825 and 1,919 clipped. No sample over the output bound before the clip, no model difference, PAPR 7.490, 7.491 and 7.490 dB (RTL of revision ``4fb80ae``)
      - ``cfr-bound``
+   * - the same at the crest-factor operating point
+     - the same
+     - no violation in 737,284 samples judged, none over the threshold plus 1 LSB, 498 clipped, no model difference (RTL of revision ``4fb80ae``). On revision ``478b639``, without the clip, 159 samples were over by up to 627 LSB with no dropped peak
+     - ``cfr-target``
+   * - the same in every test of the CFR stage bench's clip build
+     - the same
+     - no violation in 222,594 samples judged, 11,362 of them above the threshold before the clip and all clipped. The suite gave 45 passed, 0 failed, with clip_marker_burst_g2 a listed known issue (RTL of revision ``4fb80ae``). A build of the bench without the clip, outside the repository, flagged 5,592 violations and failed 21 of its 26 tests
+     - ``cfr-unit``
+   * - the same at the DAC port, shipped build, one carrier, thresholds 9500, 9000 and 8500, seed 1
+     - no DAC sample over 8500 + 1 LSB except near a counted, dropped peak
+     - none over in 61,724 samples judged, 32 clipped (revision ``4fb80ae``). On revision ``478b639`` 15 samples were over by up to 436 LSB
+     - ``tb-smoke`` (shipped_cfr_clip)
+   * - the same, reduced build, both carriers at a power that makes the generators drop peaks, seeds 1 and 2
+     - the same
+     - no uncovered sample in 38,062 judged per seed, 86 and 93 clipped, 28 and 20 dropped peaks counted and read back from the drop log (revision ``4fb80ae``). On revision ``478b639`` 15 and 30 samples were uncovered
+     - ``tb-test`` (cfr_clip_drops)
    * - self-checking suites, unit and top level, targets included
      - all pass
      - 669 passed, 0 failed (revision ``1c48bec``); the crest-factor miss is listed, not counted
@@ -2210,7 +2237,7 @@ Results
      - ``coverage``
    * - PAPR at 0.01 % CCDF and CFR-added EVM per carrier
      - 7.5 dB and 2.0 %
-     - 7.50 dB and 2.59 % / 2.58 % (missed), ACLR 59.4 dB
+     - 7.49 dB and 2.59 % / 2.58 % (missed, listed), ACLR 59.3 dB, with the last stage's clip (RTL of revision ``4fb80ae``)
      - ``cfr-target``
    * - CFR-added EVM per carrier at 7.5 dB of the in-band references in the
        floating-point twin (clip and filter, least noise, least noise with the
@@ -2222,7 +2249,8 @@ Results
        for CFR-added ACLR of at least 55, 50 and 45 dB
      - 2.0 %
      - 2.48 % / 2.48 % at 55.1 dB, 2.31 % / 2.31 % at 50.1 dB, 2.07 % / 2.06 %
-       at 45.4 dB
+       at 45.4 dB, with a twin whose last stage did not clip (not run again
+       since)
      - ``cfr-sweep``
    * - upconverter images and NCO spurs, RTL output of a 10.1 MHz tone on a 60 MHz NCO
      - 70 dB and 90 dB below the carrier
@@ -2693,4 +2721,4 @@ The additions come to 18 to 19 minutes of CPU time. Both ``.ci/run`` figures abo
 Not run
 -------
 
-Layout (``make pnr``) routed 18 of the 37 units in its scope with positive slack in its last run, which was made in two parts, and 12 units in the run before it. Gate-level simulation covers 7 unit netlists, four top-level tests of the reduced top's netlist on one seed each, and the reduced top from X in three parts, with the second chain in none. The shipped-size closed loop runs two carrier data seeds through the polynomial PA model and one through the Wiener-Hammerstein PA model, all on one carrier plan and CFR operating point.
+Layout (``make pnr``) routed 18 of the 37 units in its scope with positive slack in its last run, which was made in two parts, and 12 units in the run before it. Gate-level simulation covers 7 unit netlists, four top-level tests of the reduced top's netlist on one seed each, and the reduced top from X in three parts, with the second chain in none. The shipped-size closed loop runs two carrier data seeds through the polynomial PA model and one through the Wiener-Hammerstein PA model, all on one carrier plan and CFR operating point. The tests added or changed for the output clip of the last CFR stage and for the latency of 314 clocks have not yet been run in a full ``make test``, and the figures of Results for the clip come from runs of their own targets.
