@@ -146,7 +146,7 @@ The plan for concurrent dual-band DPD was reviewed against the requirements in t
      - An antisymmetric filter with every other tap zero has an odd delay (21 samples for 43 taps), so the through path would move ``sym`` and ``dl`` from ``sample[0]`` to ``sample[1]`` and every flip and ramp after it would land one sample off.
      - low
      - The splitter delays whole beats (18 clocks), so every marker stays on the sample it came with. The one-lane splitter of the engine pads to an even number of samples too.
-     - ``tb-test:dualband_markers`` (swaps and downlink ramps at the DAC on the marked sample at L = 301), ``band-unit`` (marker and sample delay at one and two lanes)
+     - ``tb-test:dualband_markers`` (swaps and downlink ramps at the DAC on the marked sample at L = 314, which was 301 in the run of revision ``1c48bec``), ``band-unit`` (marker and sample delay at one and two lanes)
      - pass
    * - D5
      - Holding only the other band 60 dB down allows about 11 taps, whose transitions of about ±134 MHz cover the adjacent channels that each band's correction must reach.
@@ -154,3 +154,25 @@ The plan for concurrent dual-band DPD was reviewed against the requirements in t
      - The rule is 60 dB outside guard bands of ±34.32 MHz around 0 and ±fs/2, met with 43 taps.
      - ``tables-check`` (the generator's response of the rounded coefficients), ``band-unit`` (tone sweep through the RTL), ``model-test`` (floating-point twin), ``tb-test:dualband_split_response`` (tones at the DAC)
      - pass
+
+Faults found after release
+--------------------------
+
+These faults were found after release by tests against the requirements. The outcome of each is that of the named tests in runs of their own targets, not yet in a ``make test`` run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 30 7 24 22 12
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+     - Outcome
+   * - F1
+     - The last CFR stage left samples above its threshold with no dropped peak counted. Peak cancellation brings only the peak point down to the threshold, so shoulders of allocated peaks, the other candidates of a grouping window and regrowth from neighbouring pulses passed on above it. A top-level test with one carrier and thresholds of 9500, 9000 and 8500 found 15 of them at the DAC port, up to 436 LSB (5.1 %) over 8500, and the crest-factor run found 159, up to 627 LSB over (revision ``478b639``).
+     - high
+     - The last stage clips its output to its threshold. A sample whose power is above T^2 is scaled by T / \|y\| less a margin that keeps every clipped sample under the threshold, and each clipped sample counts in CRB_CH_CNT_CFR_CLIP. The clip adds 13 clocks, so the last stage takes 89 clocks and the latency from strobe to DAC port is 314.
+     - ``cfr-unit`` (the clip build judges the invariant on every valid sample of every test, with clip_threshold_edges, clip_full_scale, clip_power_edges, clip_bypass, clip_plan_marker, clip_close_markers, clip_markers_lock_spacing, clip_flush and clip_dense_drops), ``cfr-target`` and ``cfr-bound`` (every valid sample of the last stage judged), ``tb-smoke:shipped_cfr_clip`` and ``tb-test:cfr_clip_drops`` (every DAC sample within 8500 + 1 LSB unless a counted, dropped peak lies within 64 samples, the counter equal to the model's), ``model-test`` (clip arithmetic, clip stage, twin and counter)
+     - pass with the RTL and models of revision ``4fb80ae``, not yet in a ``make test`` run. ``cfr-unit:clip_marker_burst_g2`` (four markers 20 clocks apart, outside the two-marker limit of the CFR chapter) fails and is listed as a known issue
