@@ -1,6 +1,6 @@
 # Synthesis, timing and layout
 
-`make synth` maps the shipped design to ASAP7 with the OpenROAD flow scripts (`FLOW_HOME`) and times it before placement at the slow (WC) and fast (BC) corners against the 2.713 ns clock of `crb_dfe.sdc`. The design is far too large for one flat run, so it is synthesized bottom-up, one flow run per unique module.
+`make synth` maps the shipped design to ASAP7 with the OpenROAD flow scripts (`FLOW_HOME`) and times it before placement at the slow (WC) and fast (BC) corners against the 2.71267 ns clock (368.64 MHz) of `crb_dfe.sdc`. The design is far too large for one flat run, so it is synthesized bottom-up, one flow run per unique module.
 
 ## Units
 
@@ -64,7 +64,7 @@ Registers renamed since the base are listed in `equiv_renames.txt`, so that they
 
 ## Layout
 
-`make pnr` lays out single units of the shipped design with the stock OpenROAD flow, one flow run per unit. The design has 6.8 million standard cells and 337 macros, far beyond what one flat run can place and route on this machine, so it is laid out unit by unit. A unit's input is its own synthesis netlist (`<unit>/netlist.v` from the rules above) together with the netlists of every unit below it, so the flow starts after synthesis (`SYNTH_NETLIST_FILES`) and links the complete hierarchy of the unit. Each run goes through floorplan, automatic macro placement, tap cells and power grid, global and detailed placement, clock tree synthesis with timing repair, global route with timing repair, detailed route, fill and the final report, in which OpenRCX extracts the parasitics.
+`make pnr` lays out single units of the shipped design with the stock OpenROAD flow, one flow run per unit. The design has 7.35 million standard cells and 337 macros, far beyond what one flat run can place and route on this machine, so it is laid out unit by unit. A unit's input is its own synthesis netlist (`<unit>/netlist.v` from the rules above) together with the netlists of every unit below it, so the flow starts after synthesis (`SYNTH_NETLIST_FILES`) and links the complete hierarchy of the unit. Each run goes through floorplan, automatic macro placement, tap cells and power grid, global and detailed placement, clock tree synthesis with timing repair, global route with timing repair, detailed route, fill and the final report, in which OpenRCX extracts the parasitics.
 
 ### Scope
 
@@ -112,7 +112,7 @@ Every unit is run from the same `pnr_config.mk` and `pnr.sdc`. The config includ
 | `HOLD_SLACK_MARGIN` | 25 ps | hold is repaired against estimated parasitics, and after detailed routing the BC hold slack of input to macro pin paths fell by up to 11 ps (10 ps before) |
 | `SETUP_SLACK_MARGIN` | 0 | |
 
-`pnr.sdc` sets the clock and port budgets of `crb_dfe.sdc` (2.713 ns on `i_clk`, 30 % of the period as maximum and 20 ps as minimum input and output delay on every port, the reset included). The flow copies the SDC into its own folders, so the values are repeated there rather than sourced. The port delays count from the clock at the unit's first register in name order (`-reference_pin`). Outside the unit the same clock tree drives the registers that launch and capture these paths, and a delay counted from the ideal clock edge would ask for the full insertion delay of the unit's own tree as hold buffering on every input and would leave the same amount out of every input setup check. Before clock tree synthesis the reference arrives at time zero, as in `crb_dfe.sdc`. A unit without registers counts its port delays from the ideal clock edge.
+`pnr.sdc` sets the clock and port budgets of `crb_dfe.sdc` (2.71267 ns on `i_clk`, 30 % of the period as maximum and 20 ps as minimum input and output delay on every port, the reset included). The flow copies the SDC into its own folders, so the values are repeated there rather than sourced. The port delays count from the clock at the unit's first register in name order (`-reference_pin`). Outside the unit the same clock tree drives the registers that launch and capture these paths, and a delay counted from the ideal clock edge would ask for the full insertion delay of the unit's own tree as hold buffering on every input and would leave the same amount out of every input setup check. Before clock tree synthesis the reference arrives at time zero, as in `crb_dfe.sdc`. A unit without registers counts its port delays from the ideal clock edge.
 
 ### Report and summary
 
@@ -135,7 +135,7 @@ After finishing, `pnr_report.tcl` loads the final database, reads the extracted 
 | `PNR_MEMORY_KB` | address-space limit per flow run |
 | `PNR_UTILIZATION`, `PNR_MACRO_CHANNEL` | standard cell utilization (45 %) and macro channel (5 um) of the floorplan rule |
 
-A finished unit is not run again while its inputs are unchanged, and a failed or stopped one is not either. Remove the unit's folder in `PNR_BUILD` to repeat its run. The flow's own rules must run one after the other, so the flow is started without the jobserver of the outer make, and `make -j2 pnr` runs two units at a time, each with `NUM_CORES` threads. The detailed routes of the largest units in scope still took 5.3 to 6.7 GB each before they were stopped, so no more than two of them fit beside other builds on this machine.
+A finished unit is not run again while its inputs are unchanged, and a failed or stopped one is not either. Remove the unit's folder in `PNR_BUILD` to repeat its run. The flow's own rules must run one after the other, so the flow is started without the jobserver of the outer make, and `make -j2 pnr` runs two units at a time, each with `NUM_CORES` threads. The detailed routes of the largest units in scope took 6.9 to 10.5 GB each, so no more than two of them fit beside other builds on this machine.
 
 | file in `PNR_BUILD` | content |
 | --- | --- |
@@ -151,53 +151,78 @@ A finished unit is not run again while its inputs are unchanged, and a failed or
 
 ### Layout results
 
-The last run laid out the units in scope on revision `3ef5aa1`, the first with the floorplan rule above, from unit netlists that `make pnr` synthesized on the same revision (54 units, all synthesized again, because the build folder was new). Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair and without fill and tap cells, for routed units, and the synthesis count otherwise. Core area and utilization are those of the routed layout, or those of the floorplan rule for units that were not routed (utilization then counts the synthesis cell area and the macros). Run time is the wall-clock time of one flow run with two threads. Peak memory is that of the largest step for routed units, and the largest resident size that a memory guard polling every 20 s saw for the runs stopped by hand.
+This run laid out the units in scope of revision `4fb80ae` at the 2.71267 ns clock, from unit netlists that `make synth` synthesized in the same build folder. The folder was new, so every unit was synthesized. The first three runs (`crb_stats`, `crb_band_split` and `crb_protect_chain`) started on the netlists of revision `478b639`, before the output clip of the last CFR stage and the clip counter of the chain registers were merged. Their units have the same names, and so the same elaborated text, at `4fb80ae`. The units whose names changed with the clip were laid out from the netlists of `4fb80ae` only: `crb_regs`, `crb_regs_chain`, `crb_cfr_peak_detect`, the new `crb_cfr_clip`, and `crb_cfr_rsqrt`, which is now a unit because the clip instantiates it besides the detector. Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair and without fill and tap cells, for routed units, and the synthesis count otherwise. Core area and utilization are those of the routed layout, or those of the floorplan rule for units that were not routed (utilization then counts the synthesis cell area and the macros). Run time is the wall-clock time of one flow run with two threads, including the time it was held. Peak memory is that of the largest step for routed units, and the resident size that the memory guard last saw for the runs ended by hand.
 
-The four largest units started at 23:31, one run each with two threads, with a deadline of 01:40. The machine has 8 cores and 23 GB, and other builds kept its load average at 19 to 32 from 00:00 to 01:05, so each flow run got about a third of a core. All four placed at 48 to 49 % and met setup after clock tree synthesis and after global route, but at 00:54 none could have finished by the deadline at that rate, so they were stopped by hand, and the time left went to the smaller units, smallest first, up to four runs at a time and none started after 01:27. A guard held (SIGSTOP) the youngest runs when free memory fell under 3 GB, which other builds caused from 01:02 to 01:09, and resumed them above 3.5 GB. No run was ended for memory.
+Three flow runs with two threads each ran at a time from 00:55, taken largest first from a queue into which the changed units were put first once their netlists were ready, with a deadline (`PNR_DEADLINE`) of 03:20. The machine has 8 cores and 23 GB and was shared with other engineers' simulation builds and, from 01:05 to 01:37, with the timing runs of `make synth` for the new revisions, at load averages of up to 13. A guard held (SIGSTOP) the youngest run when free memory fell under 3 GB or the running layouts held more than 17 GB, and resumed the oldest held run above 3.5 GB. Runs were held from 01:30 to 01:38 while the chain was timed, the last five minutes because of a flaw in the guard's resume rule that was then fixed. Three detailed routes of the largest units did not fit together. At 01:48 those of `crb_band_split` (9.7 GB), `crb_protect_chain` (6.5 GB) and `crb_stats` (5.0 GB and growing) left 1.8 GB, and at 02:29 those of `crb_cfr_peak_detect` (9.4 GB), `crb_regs` (7.6 GB) and `crb_cfr_clip` (4.4 GB) left 1.4 GB with all three runs held. Each time the youngest detailed route was ended by hand so that the other two could finish.
 
 | unit | cells | macros | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) | peak memory (MB) |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| crb_regs | 53,356 | 0 | 17,561.4 | 43.3 % | stopped by hand at 00:54 in global route, after its timing repair. No setup violation after clock tree synthesis or global route |  |  |  |  |  | 83.3 | 1,694 |
-| crb_stats | 44,107 | 0 | 13,692.4 | 44.4 % | stopped by hand at 00:54 at the end of global route. Setup WC on the saturation counters repaired from a total of -29,590 ps to +5.5 ps after clock tree synthesis and from -28,310 ps to +0.045 ps after global route |  |  |  |  |  | 83.3 | 1,346 |
-| crb_cfr_peak_detect | 35,178 | 0 | 11,552.0 | 44.9 % | stopped by hand at 00:54 in detailed route (0th iteration 10 % done, no violation). No setup violation after global route |  |  |  |  |  | 83.3 | 5,312 |
-| crb_protect_chain | 23,310 | 0 | 6,862.9 | 44.7 % | stopped by hand at 00:54 in detailed route (4,300 violations after the 0th iteration, the first 20 % done). No setup violation after global route |  |  |  |  |  | 83.3 | 6,721 |
-| crb_capture | 19,411 | 16 | 123,586.9 | 45.8 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_solver_newton | 17,204 | 0 | 5,168.3 | 44.8 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_dpd_branch | 16,303 | 4 | 8,221.1 | 42.1 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_align_corr_lane | 16,252 | 0 | 4,497.7 | 44.6 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_cfr_pulse_gen | 16,024 | 1 | 5,312.0 | 43.6 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_oc_farrow | 15,482 | 0 | 4,297.4 | 44.6 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_align_farrow | 15,072 | 0 | 4,234.3 | 44.6 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_regs_adapt | 14,161 | 0 | 4,588.4 | 43.8 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_regs_chain | 12,988 | 0 | 4,255.0 | 43.4 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_oc_correct | 11,402 | 0 | 3,117.4 | 44.6 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_accum_lane | 8,820 | 0 | 2,431.5 | 44.5 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_cfr_cancel (8a8e5ae575), without its pulse generators | 7,561 | 1 | 7,289.7 | 20.9 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_cfr_cancel (8c4e0de73d), without its pulse generators | 7,561 | 1 | 7,289.7 | 20.9 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_cfr_cancel (a3e2128bfe), without its pulse generators | 7,561 | 1 | 7,289.7 | 20.9 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_stats_power | 7,187 | 0 | 1,975.9 | 44.5 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_accum_basis_value | 6,867 | 0 | 1,907.9 | 39.4 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
-| crb_solver_fmul | 5,922 | 0 | 1,737.9 | 44.5 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
+| crb_regs | 56,196 | 0 | 18,603.1 | 43.2 % | ended by hand at 02:31 in detailed route (10 % of the 0th iteration) to free memory, last stage completed: global route. Setup WC +675.8 ps and hold +25.8 ps after global route |  |  |  |  |  | 42.3 | about 7,600 |
+| crb_stats | 44,107 | 0 | 13,692.4 | 44.4 % | ended by hand at 01:48 in detailed route (10 % of the 0th iteration) to free memory, last stage completed: global route. Setup WC +1.67 ps after clock tree synthesis and -4.78 ps (total -19.6 ps) after global route, on the saturation counters |  |  |  |  |  | 53.8 | about 5,000 |
+| crb_cfr_peak_detect | 35,975 | 0 | 11,816.1 | 45.7 % | yes | 0 | 1,021.7 | 34.0 | 1,494.3 | 27.0 | 59.3 | 10,536 |
+| crb_band_split | 35,251 | 0 | 11,455.0 | 45.1 % | yes | 0 | 1,068.2 | 31.1 | 1,454.1 | 23.8 | 78.9 | 10,388 |
+| crb_protect_chain | 22,998 | 0 | 6,839.4 | 45.2 % | yes | 0 | 141.4 | 33.1 | 620.9 | 26.2 | 62.8 | 6,851 |
+| crb_capture | 19,411 | 16 | 123,586.9 | 45.8 % | stopped at the deadline in detailed route (0th iteration 30 % done, 910 violations), last stage completed: global route. Setup +360.4 ps and hold +15.3 ps after global route |  |  |  |  |  | 25.6 |  |
+| crb_dpd_branch | 19,386 | 4 | 9,053.8 | 41.7 % | stopped at the deadline in detailed route (1st iteration 20 % done, 3,282 violations), last stage completed: global route. Setup +572.5 ps and hold +26.6 ps after global route |  |  |  |  |  | 21.9 |  |
+| crb_solver_newton | 17,204 | 0 | 5,168.3 | 44.8 % | started at 03:08 and stopped at the deadline at the start of detailed route, last stage completed: global route. Setup +407.8 ps and hold +25.0 ps after global route |  |  |  |  |  | 11.1 |  |
+| crb_align_corr_lane | 16,252 | 0 | 4,497.7 | 44.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_cfr_pulse_gen | 16,024 | 1 | 5,312.0 | 43.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_oc_farrow | 15,482 | 0 | 4,297.4 | 44.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_align_farrow | 15,072 | 0 | 4,234.3 | 44.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_cfr_clip | 14,554 | 0 | 4,361.5 | 44.9 % | yes | 0 | 354.5 | 37.5 | 1,144.7 | 26.7 | 26.6 | 4,676 |
+| crb_regs_adapt | 14,161 | 0 | 4,588.4 | 43.8 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_regs_chain | 14,386 | 0 | 4,494.5 | 46.0 % | yes | 0 | 296.0 | 38.8 | 1,110.5 | 28.1 | 37.2 | 5,156 |
+| crb_dpd_mag | 12,597 | 0 | 3,552.6 | 44.7 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_oc_correct | 11,402 | 0 | 3,117.4 | 44.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_accum_lane | 8,820 | 0 | 2,431.5 | 44.5 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_band_rail | 8,289 | 0 | 2,529.5 | 43.7 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_cfr_cancel (2be049dd2f), without its pulse generators | 7,561 | 1 | 7,289.7 | 20.9 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_cfr_cancel (74e78fec98), without its pulse generators | 7,561 | 1 | 7,289.7 | 20.9 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_cfr_cancel (ff4155591a), without its pulse generators | 7,561 | 1 | 7,289.7 | 20.9 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_stats_power | 7,187 | 0 | 1,975.9 | 44.5 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_accum_basis_value | 6,867 | 0 | 1,907.9 | 39.4 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_solver_fmul | 5,922 | 0 | 1,737.9 | 44.5 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_solver_umul | 5,453 | 0 | 1,580.4 | 44.4 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_dpd_sum | 5,264 | 0 | 2,071.8 | 42.0 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_cfr_rsqrt | 5,138 | 0 | 1,455.5 | 44.9 % | yes | 0 | 1,213.5 | 58.2 | 1,692.2 | 32.1 | 12.9 | 2,218 |
+| crb_duc_sincos | 5,011 | 0 | 1,344.5 | 44.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_adapt_seq | 3,837 | 0 | 9,914.2 | 5.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_axi_mem | 3,218 | 0 | 1,097.7 | 39.3 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_lut_synth_step | 2,856 | 0 | 867.6 | 41.3 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_solver_fadd | 1,996 | 0 | 637.1 | 43.7 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_solver_fix2sf | 1,154 | 0 | 418.1 | 43.5 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_lut_synth_conv | 659 | 0 | 222.1 | 42.2 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_ram_1rw | 505 | 8 | 55,368.7 | 49.0 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_adapt_own | 504 | 0 | 205.8 | 37.0 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_cfr_mem_port | 307 | 1 | 2,683.8 | 15.7 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_dac_port | 304 | 0 | 131.1 | 37.3 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_sat_counter | 190 | 0 | 70.0 | 41.1 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+| crb_timing | 31 | 0 | 13.8 | 40.2 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+
+Of the 41 units in scope, 6 routed with no router violation, no unrouted net and positive setup and hold slack at both corners: `crb_cfr_peak_detect`, `crb_band_split`, `crb_protect_chain`, `crb_cfr_clip`, `crb_regs_chain` and `crb_cfr_rsqrt`. Two were ended by hand in detailed route, three were stopped at the deadline, and the other 30 were not started, among them every unit with macros except `crb_capture` and `crb_dpd_branch`. `make pnr` therefore fails. `crb_cfr_peak_detect` and `crb_protect_chain` had not finished a layout on this machine before, and the detailed route of `crb_band_split`, which the kernel had killed for memory in its earlier run, completed at 10.4 GB. The routed units ended at 44.9 to 46.0 % utilization.
+
+`crb_stats` misses setup at the new clock. Its saturation counters met setup at WC after clock tree synthesis with +1.67 ps, but after global route the worst path, from the command input `i_reg_cmd[39]` to `g_chain[3].g_carrier[3].g_sat[1].u_counter/count_r[30]`, had -4.78 ps (total -19.6 ps), where the run at 2.713 ns kept +0.045 ps. Its detailed route was ended because the unit could not have passed. `crb_regs` met setup after global route with +675.8 ps and was ended at 10 % of its first detailed route iteration, 49 minutes before the deadline. Clock tree synthesis of `crb_capture` left no hold violation this time (+25.1 ps after repair, +15.3 ps after global route), where part A of the 15 % run had left -96 ps at a capture buffer macro pin, but its layout was stopped in detailed route, so its hold at the macro pins after routing is not known.
+
+#### Run of revision 3ef5aa1 at 2.713 ns
+
+The run before this one laid out the units of revision `3ef5aa1` with the same floorplan rule at the old clock of 2.713 ns, on a machine at load averages of 19 to 32. It stopped its four largest runs by hand and did not start 19 units. The units that it routed and that this run did not lay out are listed below. Their figures were taken at 2.713 ns on the netlists of that revision, so they are not results at the current clock, and these units have no layout at 2.71267 ns. Every one of them routed with no router violation, no unrouted net and positive slack at both corners. Hold at BC into the pulse software copy macro of `crb_cfr_mem_port` (request register to chip enable pin) closed at +20.1 ps.
+
+| unit | cells | macros | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) | peak memory (MB) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | crb_solver_umul | 5,438 | 0 | 1,564.6 | 45.2 % | yes | 0 | 520.9 | 65.6 | 1,235.0 | 33.0 | 9.1 | 2,192 |
 | crb_duc_sincos | 4,800 | 0 | 1,334.5 | 44.4 % | yes | 0 | 1,137.2 | 42.9 | 1,504.4 | 31.4 | 12.9 | 2,138 |
 | crb_dpd_sum | 5,715 | 0 | 1,922.6 | 46.8 % | yes | 0 | 1,113.7 | 43.3 | 1,515.0 | 31.3 | 11.3 | 2,479 |
 | crb_dpd_mag | 3,887 | 0 | 1,077.9 | 45.4 % | yes | 0 | 408.5 | 64.6 | 1,191.7 | 32.0 | 10.0 | 1,896 |
-| crb_adapt_seq | 3,705 | 0 | 9,349.0 | 5.7 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
 | crb_axi_mem | 3,561 | 0 | 1,088.6 | 42.8 % | yes | 0 | 1,299.3 | 31.6 | 1,587.6 | 28.2 | 11.0 | 3,289 |
 | crb_lut_synth_step | 3,200 | 0 | 856.6 | 45.5 % | yes | 0 | 644.4 | 34.1 | 1,312.9 | 24.2 | 8.6 | 3,382 |
 | crb_solver_fadd | 2,042 | 0 | 625.1 | 46.1 % | yes | 0 | 910.0 | 38.7 | 1,412.1 | 28.7 | 7.8 | 1,666 |
 | crb_solver_fix2sf | 1,253 | 0 | 412.2 | 46.6 % | yes | 0 | 1,201.6 | 35.2 | 1,572.1 | 28.1 | 8.4 | 3,242 |
 | crb_lut_synth_conv | 745 | 0 | 215.7 | 46.5 % | yes | 0 | 1,276.6 | 32.2 | 1,607.8 | 26.4 | 11.6 | 1,209 |
-| crb_ram_1rw (96403cb379) | 505 | 8 | 55,368.7 | 49.0 % | not started, no time left after the four largest runs |  |  |  |  |  |  |  |
 | crb_cfr_mem_port | 587 | 1 | 2,667.8 | 16.9 % | yes | 0 | 1,637.0 | 36.6 | 1,774.6 | 20.1 | 13.3 | 1,296 |
 | crb_dac_port | 417 | 0 | 126.1 | 44.1 % | yes | 0 | 1,516.4 | 89.5 | 1,710.7 | 54.1 | 10.2 | 1,143 |
 | crb_adapt_own | 410 | 0 | 114.3 | 46.4 % | yes | 0 | 984.4 | 58.9 | 1,036.4 | 39.4 | 10.1 | 1,116 |
 | crb_sat_counter | 223 | 0 | 67.4 | 46.8 % | yes | 0 | 1,452.5 | 56.8 | 1,682.6 | 41.0 | 7.7 | 1,088 |
 | crb_timing | 41 | 0 | 12.7 | 48.9 % | yes | 0 | 1,755.1 | 41.7 | 1,830.1 | 31.1 | 7.4 | 941 |
-
-Of the 37 units in scope, 14 were routed with no router violation, no unrouted net and positive setup and hold slack at both corners, the four largest were stopped by hand, and the other 19 were not started, among them every unit with macros but `crb_cfr_mem_port`. `make pnr` therefore fails. The 11 units run again that had routed clean in the 15 % run below all routed clean, in 7.4 to 13.3 minutes against 9.0 to 98.8, although part of that gain comes from a nearly idle machine after 01:05. The 14 routed units ended at 42.8 to 48.9 % utilization, except `crb_cfr_mem_port` (16.9 %), whose core follows its 42 um macro. Hold at BC into the pulse software copy macro of `crb_cfr_mem_port` (request register to chip enable pin) closes at +20.1 ps.
-
-The rule gives the units without macros cores of 2.5 to 3.0 times less area than 15 % utilization would (17,561 um2 for `crb_regs`, 6,863 um2 for `crb_protect_chain`), except `crb_adapt_seq`, whose 3,223 pins make its core 2.6 times larger. Global placement of the four largest reached 48 to 49 % with timing- and routability-driven placement, and their global routes had no overflow. Setup after clock tree synthesis improved where the earlier rule failed. The counters of `crb_stats`, which were left at -319 ps in the 15 % run, were repaired to +5.5 ps after clock tree synthesis and to +0.045 ps after global route. That margin is too small to expect positive setup at WC after detailed routing, and the paths end at the 32-bit saturation counters (`g_chain[*].g_carrier[*].g_sat[*].u_counter/count_r`). Memory of detailed routing fell less than the core area. `crb_protect_chain` took 6.3 GB in its 0th iteration (9.3 GB at 80 % of it in the 15 % run) and `crb_cfr_peak_detect` 5.3 GB at 10 % of it, so two detailed routes of the largest units still need 12 GB or more together.
 
 #### Run at 15 % utilization
 
@@ -293,7 +318,7 @@ The run before it, on the netlists of revision `f7adb87` with `crb_cfr_cancel` m
 
 #### Units above the scope
 
-These units are not laid out on this machine. Cells are counted with every unit below them, from the synthesis of revision `3ef5aa1` that the last layout run made (`scope.json`).
+These units are not laid out on this machine. Cells are counted with every unit below them, from the synthesis of revision `4fb80ae` that this run used (`scope.json`).
 
 | unit | cells | macros |
 | --- | --- | --- |
@@ -302,16 +327,16 @@ These units are not laid out on this machine. Cells are counted with every unit 
 | crb_protect | 95,499 | 0 |
 | crb_duc_carrier | 120,629 | 0 |
 | crb_solver | 132,060 | 3 |
-| crb_cfr_stage (774db5cb62) | 172,233 | 10 |
-| crb_cfr_stage (db7a35096d) | 172,233 | 10 |
-| crb_cfr_stage (ebab61eabd) | 172,233 | 10 |
-| crb_dpd_actuator | 218,229 | 48 |
+| crb_cfr_stage (a5479711a7) | 173,650 | 10 |
+| crb_cfr_stage (0091a51e4f) | 173,650 | 10 |
+| crb_cfr_stage (f7734a06c0) | 204,474 | 10 |
+| crb_dpd_actuator | 276,342 | 48 |
 | crb_align | 383,644 | 0 |
-| crb_duc | 485,934 | 0 |
-| crb_corr_accum | 806,299 | 6 |
-| crb_tx_chain | 1,295,955 | 78 |
-| crb_adapt_engine | 1,448,312 | 25 |
-| crb_dfe_top | 6,828,751 | 337 |
+| crb_duc | 485,872 | 0 |
+| crb_corr_accum | 806,394 | 6 |
+| crb_tx_chain | 1,425,716 | 78 |
+| crb_adapt_engine | 1,449,535 | 25 |
+| crb_dfe_top | 7,351,858 | 337 |
 
 ## Limits
 
