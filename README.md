@@ -88,10 +88,10 @@ Measured on this repository's own testbenches. Each figure names the make target
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
 | the reduced top's synthesized netlist (2,709,095 cells, 73 macros, synthesized before the last RTL changes, which the verification chapter names) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
 | the reduced top's netlist from X in Icarus through reset, then APB reads, an AXI read and carrier beats | every control output known after reset | every control output known and every answer as specified, in three runs of 0.70 to 0.87 million cells, because the whole netlist needs about 25 GB to compile; the second chain is in no run | `make gls-top-x` |
-| setup slack before placement, whole shipped design, slow corner | positive | at least 461.8 ps in every unit; 7,207,954 cells and 337 macros over 56 units, revision `93450a0` with the band splitter and the two-band actuator (the units with new names synthesized, the others taken over from the released units; the verification chapter gives the two runs, and the one later edit of the band rail, not synthesized again) | `make synth` |
-| style changes outside the two-band units (upconverter saturation in one function, named enumeration and pipeline widths), against the synthesized units of revision `ea60c42` | every changed unit proved equivalent | 54 units: 28 unchanged, the other 26 (the top included) proved equivalent, none failed, on revision `66e60f2`; the alignment unit's radicand and 27 nets of the solver's complex MAC are left out of the matching, and every port is proved. The synthesis figures above were then taken on the current RTL, so no unit depends on this proof for its figures | `make equiv` |
-| hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis; after layout every such path closes: +13.5 ps into the pulse memory (`crb_cfr_pulse_gen`), +23.8 ps into the pulse software copy (`crb_cfr_mem_port`, +20.1 ps in the last layout run) and +5.9 ps into the delay line (one of the three `crb_cfr_cancel` variants); into the capture buffer macros, clock-tree synthesis and repair of `crb_capture` left -96 ps at a macro pin (part A of an earlier run at 15 % utilization, stopped before routing) and no later run has laid it out, **failing** | `make synth`, `make pnr` |
-| layout of every unit of at most 60,000 cells with the units below it (37 units; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC | every unit in scope routed, no violation, positive slack | last run, on revision `3ef5aa1` (the release RTL) with a core sized per unit (45 % standard cell utilization, macros with halo and channel, pins at two-track spacing): 14 of 37 routed with no router violation and positive slack at both corners, among them `crb_cfr_mem_port` with its memory macro; the four largest placed at 48 to 49 % and met setup after clock tree synthesis and global route (`crb_stats` by only +0.045 ps on its saturation counters) but were stopped by hand in global or detailed route, because the loaded machine could not finish them by the deadline; the other 19 were not started, among them `crb_capture`, whose clock tree synthesis in part A of an earlier run at 15 % utilization left -96 ps of hold at a capture buffer macro pin after repair; of the units new in this revision, the band splitter's rail (`crb_band_rail`) routed clean in a run of its own and the splitter (`crb_band_split`) was killed for memory in detailed route (verification chapter); the 13 larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
+| setup slack before placement, whole shipped design, slow corner, 2712.67 ps clock | positive | at least 461.6 ps in every unit (`crb_stats`); 7,351,858 cells and 337 macros over 58 units, revision `4fb80ae`, the current RTL | `make synth` |
+| style changes outside the two-band units (upconverter saturation in one function, named enumeration and pipeline widths), against the synthesized units of revision `ea60c42` | every changed unit proved equivalent | 54 units: 28 unchanged, the other 26 (the top included) proved equivalent, none failed, on revision `66e60f2`; the alignment unit's radicand and 27 nets of the solver's complex MAC are left out of the matching, and every port is proved. The synthesis figures above were later taken on the current RTL, so no unit depends on this proof for its figures | `make equiv` |
+| hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis (revision `4fb80ae` at 2712.67 ps, as at 2713 ps); after layout at 2713 ps (revision `3ef5aa1` and earlier runs) these paths closed where they were laid out: +13.5 ps into the pulse memory (`crb_cfr_pulse_gen`), +20.1 ps into the pulse software copy (`crb_cfr_mem_port`) and +5.9 ps into the delay line (one of the three `crb_cfr_cancel` variants); none of these units was laid out at 2712.67 ps; into the capture buffer macros, `crb_capture` had +25.1 ps after clock-tree synthesis and repair in the last run but was stopped at the deadline before routing, and an earlier run at 15 % utilization left -96 ps there, so its routed hold is unknown, **failing** | `make synth`, `make pnr` |
+| layout of every unit of at most 60,000 cells with the units below it (41 units at revision `4fb80ae`; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC, 2712.67 ps clock | every unit in scope routed, no violation, positive slack | last run, on revision `4fb80ae`, three units at a time, stopped at a deadline: 6 of 41 routed with no router violation and positive slack at both corners (`crb_cfr_peak_detect`, `crb_band_split`, `crb_protect_chain`, `crb_cfr_clip`, `crb_regs_chain`, `crb_cfr_rsqrt`; the first three finished a layout here for the first time); `crb_stats` fails setup at WC after global route (-4.78 ps, total -19.6 ps, from the register command to its 32-bit saturation counters) and its detailed route was ended; `crb_regs` was ended in detailed route to free memory; `crb_capture`, `crb_dpd_branch` and `crb_solver_newton` were stopped at the deadline after global route with positive setup and hold; the other 30 were not started; the 14 small units routed clean at 2713 ps on revision `3ef5aa1` are not laid out at the new clock; the larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
 
 Revision `1c48bec` was run with `.ci/run` from a fresh clone with an empty HOME on all eight cores of an otherwise idle machine. It passed every target of the test command in 45 min 20 s (214 min of CPU time), and the tests (669 passed, 0 failed), coverage, proofs and mutants in the table above come from that run. The commits after it change documents only. The release 1.0 revision `66d1a1f` passed in 83 min 18 s on six of the eight cores beside other work, and without other load revision `16c8aa7` passed in 24 min 11 s on eight cores. On two cores (`taskset -c 0,1`) `.ci/run` last passed in 64 min 1 s on revision `a72cb94`, and no later revision is timed on two cores (known issues).
 
