@@ -1649,6 +1649,39 @@ Every unit below the top is timed with the netlists of all units below it linked
 Results
 ~~~~~~~
 
+The latest run was made at the clock of 368.64 MHz (2712.67 ps in both constraint files) on revision ``4fb80ae``, the current RTL, in a new build folder, so every unit was synthesized and timed again. It covers the output clip of the last CFR stage (``crb_cfr_clip``, two per last stage, with its own ``crb_cfr_rsqrt``) and the clip counter of the chain registers. The table gives its timed units. The design has 7,351,858 standard cells and 337 macros over 58 units. Every unit meets setup at both corners, the worst being ``crb_stats`` at +461.6 ps at WC. Hold fails exactly where it failed at 2.713 ns: the flip-flop to macro pins of the CFR stages by at most 2.3 ps at BC, the 64 delay-line data pins of each cancellation unit timed alone by 30.0 ps, and the feedthrough outputs of the engine and the chain (Known failures). All three stage variants have +1200.2 ps of setup at WC.
+
+==============================  =========  ========  ========  =======  ========  =======
+unit, 2712.67 ps, ``4fb80ae``   instances  cells     WC setup  WC hold  BC setup  BC hold
+==============================  =========  ========  ========  =======  ========  =======
+crb_dfe_top (glue)              1          408       1833.0    4.0      1868.2    10.8
+crb_tx_chain                    4          289       561.7     2.6      1060.4    -2.3
+crb_duc                         4          3,356     984.4     21.7     1060.4    21.2
+crb_cfr_stage (3 variants)      4 each     998 [1]   1200.2    2.6      1601.5    -2.3
+crb_cfr_cancel (3 variants)     4 each     7,561     1107.6    -30.0    1519.2    -30.0
+crb_band_split                  4          3,371     1527.9    21.2     1741.1    21.1
+crb_dpd_actuator                4          7,988     1076.6    2.6      1634.6    12.1
+crb_out_cond                    4          20,840    561.7     21.2     1259.1    21.1
+crb_dac_port                    4          304       1738.4    2.6      1821.0    12.1
+crb_regs                        1          1,404     1195.0    2.6      1552.3    12.1
+crb_axi_mem                     1          3,218     1493.8    23.3     1706.3    22.2
+crb_timing                      1          31        1794.1    23.4     1850.9    21.8
+crb_adapt_engine                1          4,582     664.9     2.6      1067.2    1.1
+crb_capture                     1          18,401    1209.4    2.6      1697.9    7.5
+crb_align                       1          93,468    1039.9    2.6      1745.1    12.1
+crb_corr_accum                  1          77,106    1193.8    2.6      1659.2    1.1
+crb_solver                      1          63,672    1404.8    2.6      1685.0    12.1
+crb_lut_synth                   1          42,128    796.9     21.2     1381.8    21.1
+crb_adapt_seq                   1          3,837     757.6     33.0     935.6     26.1
+crb_regs_adapt                  1          5,801     664.9     31.0     1305.2    25.3
+crb_stats                       1          20,960    461.6     22.3     1212.8    21.6
+crb_protect                     1          2,259     1072.2    2.6      1502.2    12.1
+==============================  =========  ========  ========  =======  ========  =======
+
+[1] 998 cells in each stage without the clip and 1,946 in the last stage, whose clips are counted as units below it.
+
+The rest of this section describes the earlier runs at 2.713 ns, whose figures the run above replaces.
+
 Slack in ps at the slow (WC) and fast (BC) corners, 2.713 ns clock, after ``repair_design`` and before placement, measured by ``make synth``. Cells are the standard cells of the unit itself, without the units it instantiates. The full run was made on revision ``f7adb87`` with its 51 units. ``crb_cfr_cancel`` was then made a unit, so that the delay line of a CFR stage can be laid out, and ``make synth`` was run again. That run synthesized only the three cancellation units and the three stages, timed them and the chain again, and took the other figures over from the full run. ``make synth`` was run a third time on revision ``16c8aa7``, after the solver split, the lead-in time-out and the reset of the sequencer's iteration copies and of the AXI read beat. It synthesized again the units whose elaborated text changed (the sequencer, the adaptation registers, the solver and three of its arithmetic units, the AXI memory port, the engine, the chain, the CFR stages and the peak detector) and took the rest over. The table gives the summary of this third run: 6,856,099 standard cells and 337 macros over 54 units, worst setup +409.6 ps at WC, and the hold failures below unchanged. The engine's worst setup path now ends in the adaptation registers (+659.4 ps). Two units changed after that run. The CFR stage now drives its output stream from one process, which yosys proves equivalent to the synthesized text (``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on each of the three elaborated stages), and the alignment unit now ignores a pass request that arrives with a start request. ``make synth`` of the released revision was run for those four units with every unit below them (``make -C syn`` with the stage and alignment ``timing.rpt`` targets). The stages map to 995 cells each against 991 with the same slack, and the alignment unit to 93,128 cells against 93,513 with +1024.5 ps of setup at WC against +1009.9 ps, so the design has 6,855,762 standard cells. The table gives these figures. The engine, the chain and the top above them were not timed again. Every other unit keeps its name, which is derived from its elaborated text, and so is the unit of the third run. The RTL was then changed for style only in the upconverter, the register blocks, the memory port, the alignment and capture units, the solver, the actuator, the conditioner, the statistics unit and the CFR cancellation unit. ``make equiv`` proves each unit whose elaborated text changed equivalent to the unit of revision ``ea60c42`` that these figures describe (results under Equivalence below), so the figures stand for the released RTL.
 
 ==============================  =========  ========  ========  =======  ========  =======
