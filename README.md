@@ -70,11 +70,11 @@ Measured on this repository's own testbenches. Each figure names the make target
 | samples per clock per chain over 10^6 clocks, shipped build, engine adapting every chain, plan changes and TDD transitions every few thousand clocks | exactly 2 | exactly 2 on all four chains, 1,000,851 clocks, 4,110,492 DAC beats bit-exact with the model | `make tb-throughput` |
 | samples per clock per chain over 10^6 clocks, shipped build, LUT swaps alternating between one-band and two-band branch settings every few thousand clocks, plan changes and TDD transitions | exactly 2 | exactly 2 on all four chains, 1,003,084 clocks, 84 swaps each way, every DAC beat bit-exact with the model | `make tb-throughput` (throughput_dualband) |
 | band splitter: level of the other half outside guard bands of ±34.32 MHz around 0 and ±fs/2 | at least 60 dB down | 69.24 dB with the rounded coefficients (ripple 0.0056 dB per half); 69.38 dB on RTL tones; 71.2 dB at the DAC on eleven tone pairs | `make tables-check`, `make band-unit`, `make tb-test` (dualband_split_response) |
-| ACLR of the PA model output after five adaptation iterations, two-carrier 100+100 MHz 256QAM, PA at about 33 dBc uncorrected | at least 48 dBc | 58.1 / 58.8 / 60.2 / 59.1 dBc on chains 0 to 3 | `make adapt-target` |
-| the same on the carrier data of a second seed | at least 48 dBc | 59.6 / 59.4 / 56.8 / 57.6 dBc | `make adapt-target-seed2` |
+| ACLR of the PA model output after five adaptation iterations, two-carrier 100+100 MHz 256QAM, PA at about 33 dBc uncorrected | at least 48 dBc | 58.0 / 58.8 / 60.1 / 59.0 dBc on chains 0 to 3 | `make adapt-target` |
+| the same on the carrier data of a second seed | at least 48 dBc | 59.6 / 59.2 / 56.8 / 57.6 dBc | `make adapt-target-seed2` |
 | the same through a second PA model (Wiener-Hammerstein, stronger memory), 33.0 dBc uncorrected | at least 48 dBc | 53.4 / 54.5 / 54.3 / 54.5 dBc | `make adapt-target-wiener` |
-| NMSE of the PA model output after five iterations, after the best delay (to 1/64 sample) and complex gain | at most -38 dB | -48.6 / -50.4 / -47.5 / -57.3 dB; second seed -48.7 / -50.5 / -47.4 / -57.4 dB; second PA -45.3 / -46.1 / -44.7 / -47.7 dB. After the best whole-sample delay the first PA gives -35.0 / -36.6 / -38.8 / -36.3 dB, because its own group delay of 0.027 sample then counts as error | `make adapt-target`, `make adapt-target-seed2`, `make adapt-target-wiener` |
-| clocks from capture start to LUT swap, every chain | at most 150,000 | 89,427 to 89,755 in all three runs | `make adapt-target` and its two variants |
+| NMSE of the PA model output after five iterations, after the best delay (to 1/64 sample) and complex gain | at most -38 dB | -48.6 / -50.4 / -47.5 / -57.4 dB; second seed -48.7 / -50.5 / -47.4 / -57.4 dB; second PA -45.3 / -46.1 / -44.7 / -47.7 dB. After the best whole-sample delay the first PA gives -35.0 / -36.6 / -38.8 / -36.3 dB, because its own group delay of 0.027 sample then counts as error | `make adapt-target`, `make adapt-target-seed2`, `make adapt-target-wiener` |
+| clocks from capture start to LUT swap, every chain | at most 150,000 | at most 89,755 in all three runs | `make adapt-target` and its two variants |
 | PAPR at 0.01 % CCDF and CFR-added EVM per carrier | 7.5 dB and 2.0 % | 7.49 dB and 2.59 % / 2.58 %, **missed** (ACLR 59.3 dB, 498 samples clipped by the last stage) | `make cfr-target` |
 | lowest EVM at 7.5 dB PAPR of an ideal CFR whose correction stays on the occupied subcarriers, same signal | (bound, no target) | 2.36 % / 2.36 %, so no in-band CFR reaches 2.0 % on this signal; peak cancellation reaches 2.07 % only at a CFR-added ACLR of 45.4 dB | `make cfr-sweep` |
 | CFR output above the last stage's threshold by more than 1 LSB, other than at a counted, dropped peak | no sample | none of 737,284 at the operating point and none of 8,847,372 in three further seeds of eight slots (no peak dropped); the unit bench's clip build, none of 222,594; at the DAC port, none of 61,724 on the shipped build (one carrier, thresholds 9500 / 9000 / 8500) and none of 38,062 per seed on the reduced build with 20 to 28 dropped peaks, where the RTL before the clip left 15 uncovered samples (up to 436 LSB over) and 15 / 30 | `make cfr-target`, `make cfr-bound`, `make cfr-unit`, `make tb-smoke` (shipped_cfr_clip), `make tb-test` (cfr_clip_drops) |
