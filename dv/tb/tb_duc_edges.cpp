@@ -135,10 +135,10 @@ TestRegistrar duc_nco_edges("duc_nco_edges", 400000, [](Env &env) {
       phases.push_back((q << 30) + offset);
 
   int checked = 0;
-  // the 18 clocks of the band splitter come on top of the settling time
+  // the band splitter and the last stage's clip come on top of the settling time
   auto settle = [&] {
     for (int c = 0; c < CHAINS; c++) wait_plan_idle(env, c, 2000);
-    env.run(150 + 18);
+    env.run(150 + 18 + CLIP_LATENCY);
   };
   for (size_t first = 0; first < phases.size(); first += size_t(CHAINS)) {
     for (int c = 0; c < CHAINS; c++) {
@@ -219,7 +219,7 @@ TestRegistrar duc_gain_enable("duc_gain_enable", 400000, [](Env &env) {
       arm_plan(env, c, {plan});
     }
     for (int c = 0; c < CHAINS; c++) wait_plan_idle(env, c, 2000);
-    env.run(150);
+    env.run(150 + CLIP_LATENCY);
     uint64_t sent[TB_CHAINS];
     for (int c = 0; c < CHAINS; c++) {
       env.apb_write_ok(stats_reg(CRB_STATS_SAT_GAIN(c, 0)), 0);

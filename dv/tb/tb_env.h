@@ -47,7 +47,8 @@ constexpr int BRANCHES = TB_BRANCHES;
 // marker latency of the interface chapter: strobe to upconverter output, the CFR stages (the last one
 // with its output clip), the band splitter, then the DPD actuator, output conditioner and DAC port
 constexpr uint64_t STROBE_TO_CFR = 24;
-constexpr uint64_t CFR_LATENCY = 76 * uint64_t(STAGES - 1) + 89;
+constexpr uint64_t CLIP_LATENCY = 13;
+constexpr uint64_t CFR_LATENCY = 76 * uint64_t(STAGES) + CLIP_LATENCY;
 constexpr uint64_t STROBE_TO_DPD = STROBE_TO_CFR + CFR_LATENCY + 18;
 constexpr uint64_t MARKER_LATENCY = STROBE_TO_DPD + 18 + 12 + 1;
 constexpr uint64_t CFR_TO_DAC = MARKER_LATENCY - STROBE_TO_CFR - CFR_LATENCY;
