@@ -94,24 +94,30 @@ def run(command, cwd, log, limit, usage, cache=None):
     return None if expired.is_set() else process.returncode
 
 
-def prove_equivalent(row, proof, tree, logs, limit, usage):
+def prove_equivalent(row, proof, tree, logs, jobs, limit, usage):
     """Prove with eqy that the mutated module equals the original one.
 
     The proof runs on smtbmc. eqy's sat strategy passed a register whose next state was inverted,
-    so it cannot tell a fault behind a register from an equivalent one.
+    so it cannot tell a fault behind a register from an equivalent one. The optional columns give
+    parameter overrides of the top, yosys commands after prep, and nets that neither design matches.
     """
     sources = proof["sources"].split()
     gold = " ".join(str(ROOT / name) for name in sources)
     gate = " ".join(str(tree / name) for name in sources)
     top = proof["top"]
+    params = "".join(f" -G {value}" for value in proof.get("params", "").split())
+    script = "".join(f"{command.strip()}\n" for command in proof.get("script", "").split(";") if command.strip())
+    nomatch = proof.get("nomatch", "").split()
     config = logs / "equivalence.eqy"
-    config.write_text(
-        f"[gold]\nread_slang {gold} --top {top}\nprep -top {top}\n\n"
-        f"[gate]\nread_slang {gate} --top {top}\nprep -top {top}\n\n"
-        "[strategy sby]\nuse sby\ndepth 10\nengine smtbmc yices\n"
+    text = (
+        f"[gold]\nread_slang {gold} --top {top}{params}\nprep -top {top}\n{script}\n"
+        f"[gate]\nread_slang {gate} --top {top}{params}\nprep -top {top}\n{script}\n"
     )
-    status = run(["eqy", "-f", "-d", str(logs / "equivalence"), str(config)], logs, logs / "equivalence.log", limit,
-                 usage)
+    if nomatch:
+        text += f"[match {top}]\n" + "".join(f"gold-nomatch {net}\ngate-nomatch {net}\n" for net in nomatch) + "\n"
+    config.write_text(text + "[strategy sby]\nuse sby\ndepth 10\nengine smtbmc yices\n")
+    status = run(["eqy", "-f", "-j", str(jobs), "-d", str(logs / "equivalence"), str(config)], logs,
+                 logs / "equivalence.log", limit, usage)
     return "equivalent" if status == 0 else "survived"
 
 
@@ -159,7 +165,7 @@ def decide(row, work, jobs, limit, proofs, cache, usage):
         return problem
     logs = work / row["id"]
     if row["id"] in proofs:
-        return prove_equivalent(row, proofs[row["id"]], tree, logs, limit, usage)
+        return prove_equivalent(row, proofs[row["id"]], tree, logs, jobs, limit, usage)
     suite, _, test = row["test"].partition(":")
     if suite not in BUILD_TARGET:
         return "unknown suite"
