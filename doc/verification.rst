@@ -2397,7 +2397,7 @@ and M65 and M66 (``crb_regs_adapt``) with seed ``crabapple-mutants-3``.
      - ``tb-test:datapath_single``
      - killed, 43 s
    * - M64
-     - ``crb_tx_chain.sv`` line 195
+     - ``crb_tx_chain.sv`` line 246
      - or-to-and
      - ``stats-test:prot_ratio``
      - killed, 28 s
@@ -2453,7 +2453,7 @@ both.
 Two more faults survived every test they were run against and are not in the
 table. Both are in the known-issues list.
 
-* ``crb_tx_chain.sv`` line 184, and-to-or: the register that selects the
+* ``crb_tx_chain.sv`` line 235, and-to-or: the register that selects the
   engine's or software's branch delays is loaded in every clock without a
   pending swap, not only at a swap request. It was run against
   swap_pending_enable, lut_swap, swap_race, enable_clear and chain_reset_swap.
@@ -2511,17 +2511,17 @@ table. Both are in the known-issues list.
      - ``tb-test:align_frac_sweep``
      - killed, 19 s
    * - M73
-     - ``crb_dfe_top.sv`` line 280
+     - ``crb_dfe_top.sv`` line 282
      - or-to-and
      - ``tb-test:lut_swap``
      - killed, 18 s
    * - M74
-     - ``crb_dfe_top.sv`` line 287
+     - ``crb_dfe_top.sv`` line 289
      - eq-to-ne
      - ``tb-test:capture_checks``
      - killed, 21 s
    * - M75
-     - ``crb_tx_chain.sv`` line 137
+     - ``crb_tx_chain.sv`` line 148
      - eq-to-ne
      - ``tb-test:axi_bursts``
      - killed, 18 s
@@ -2631,6 +2631,156 @@ name the new lines, and every row was run again with ``run_mutants.py
      - eq-to-ne
      - ``band-unit``
      - killed
+
+Rows M93 to M100 cover the output clip of the last CFR stage. They were drawn
+by ``draw_mutants.py`` with seed ``crabapple-mutants-clip`` and its
+``--ranges`` option over ``crb_cfr_clip``, the clip block of
+``crb_cfr_stage`` (lines 161 to 297) and the ``CLIP`` parameter line of
+``crb_tx_chain``, four rows on control lines and four on datapath lines. The
+new lines of ``crb_regs_chain``, ``crb_regs`` and ``crb_dfe_top`` (the ports
+and the event register of CRB_CH_CNT_CFR_CLIP) offer none of the script's
+operators, so the counter has no row in the register block. M95 builds the
+clip into every stage but the last, which leaves the last stage's counter at
+zero and changes the chain latency. It must fail clear_race, which reads the
+counter of every stage.
+
+The rows were run with ``run_mutants.py --only``, one row at a time with two
+compile jobs, on revision ``2a6160d``. ``make cfr-unit`` passed on that
+revision first (45 passed, 0 failed, with clip_marker_burst_g2 counted as a
+known issue), and the unchanged tree passed each top-level test named in the
+tables below (reg_reset_values, clear_race, lut_swap, capture_checks,
+axi_bursts and prot_ratio).
+
+.. list-table:: Rows M93 to M100 (revision ``2a6160d``)
+   :header-rows: 1
+   :widths: 8 40 14 26 12
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Result
+   * - M93
+     - ``crb_cfr_clip.sv`` line 157
+     - invert-if
+     - ``cfr-unit``
+     - killed, 20 s
+   * - M94
+     - ``crb_cfr_stage.sv`` line 246
+     - false-to-true
+     - ``cfr-unit``
+     - equivalent, 3,017 s
+   * - M95
+     - ``crb_tx_chain.sv`` line 155
+     - eq-to-ne
+     - ``tb-test:clear_race``
+     - killed, 91 s
+   * - M96
+     - ``crb_cfr_stage.sv`` line 195
+     - invert-if
+     - ``cfr-unit``
+     - killed, 20 s
+   * - M97
+     - ``crb_cfr_stage.sv`` line 236
+     - eq-to-ne
+     - ``cfr-unit``
+     - killed, 20 s
+   * - M98
+     - ``crb_cfr_stage.sv`` line 218
+     - sub-to-add
+     - ``cfr-unit``
+     - killed, 20 s
+   * - M99
+     - ``crb_cfr_clip.sv`` line 126
+     - sub-to-add
+     - ``cfr-unit``
+     - killed, 22 s
+   * - M100
+     - ``crb_cfr_clip.sv`` line 123
+     - invert-if
+     - ``cfr-unit``
+     - killed, 26 s
+
+M96 to M99 are caught by the stage's and the clip's assertions (the threshold
+of each beat at the clip, the room of the marker queue and the clipped level
+below the threshold), M93, M95 and M100 by the comparison of the output
+samples with the model.
+
+M94 sets the bypass flag of the beat leaving the cancellation on a reset or a
+flush instead of clearing it, and it survived ``cfr-unit``. The flag differs
+only in the first clock after the reset or flush, and the same reset or flush
+clears the stage's output valid flag, so the clip's apply input is low in that
+clock in both versions. The runner's eqy proof with the stage at its default
+parameters would not elaborate the clip block at all. With ``CLIP`` set, eqy
+first cut the design at the flag and at the output stream, which leaves the
+valid flag free, and reported the partition of the flag as not equivalent. Its
+xprop pass also stopped at the seed table of the reciprocal square root. The
+row in ``dv/mutants/equivalent.tsv`` therefore builds the stage with
+``CLIP=1``, maps memories to logic after prep, and leaves the flag, apply,
+out_valid_r and out_stream unmatched, so that both registers fall into the
+partition of the clip's apply input. The runner reads these settings from
+three optional columns of that file. The proof holds under smtbmc. It takes
+about 50 minutes of wall time with two jobs, so the row was run with
+``--limit 5400``. The same configuration with a control fault in that
+partition (apply taken with the bypass flag not inverted) fails in the
+partition of the first lane's apply input.
+
+The clip commits moved the lines of nine rows: M03 (``crb_regs.sv``, now line
+273), M07 and M15 (``crb_regs_chain.sv``, lines 182 and 181), M17 and M27
+(``crb_cfr_peak_detect.sv``, lines 173 and 135), M73 and M74
+(``crb_dfe_top.sv``, lines 282 and 289), and M64 and M75
+(``crb_tx_chain.sv``, lines 246 and 148). The band splitter had already moved
+the lines of M64 and M75, which the runner then found by their text. Each row
+keeps its old and new text and names the line where that text now stands, and
+the tables above give the new lines. A check of every row of the table found
+its old text at its named line. The nine rows were run again with
+``run_mutants.py --only`` on revision ``2a6160d``, in the same run as M93 to
+M100.
+
+.. list-table:: Moved rows run again (revision ``2a6160d``)
+   :header-rows: 1
+   :widths: 8 40 26 26
+
+   * - Row
+     - Line
+     - Test
+     - Result
+   * - M03
+     - ``crb_regs.sv`` line 273
+     - ``tb-test:reg_reset_values``
+     - killed, 103 s
+   * - M07
+     - ``crb_regs_chain.sv`` line 182
+     - ``tb-test:reg_reset_values``
+     - killed, 96 s
+   * - M15
+     - ``crb_regs_chain.sv`` line 181
+     - ``tb-test`` (failed first in reg_reset_values)
+     - killed, 97 s
+   * - M17
+     - ``crb_cfr_peak_detect.sv`` line 173
+     - ``cfr-unit``
+     - killed, 20 s
+   * - M27
+     - ``crb_cfr_peak_detect.sv`` line 135
+     - ``cfr-unit``
+     - killed, 20 s
+   * - M64
+     - ``crb_tx_chain.sv`` line 246
+     - ``stats-test:prot_ratio``
+     - killed, 87 s
+   * - M73
+     - ``crb_dfe_top.sv`` line 282
+     - ``tb-test:lut_swap``
+     - killed, 89 s
+   * - M74
+     - ``crb_dfe_top.sv`` line 289
+     - ``tb-test:capture_checks``
+     - killed, 99 s
+   * - M75
+     - ``crb_tx_chain.sv`` line 148
+     - ``tb-test:axi_bursts``
+     - killed, 101 s
 
 Coverage
 --------
