@@ -2719,11 +2719,18 @@ row in ``dv/mutants/equivalent.tsv`` therefore builds the stage with
 ``CLIP=1``, maps memories to logic after prep, and leaves the flag, apply,
 out_valid_r and out_stream unmatched, so that both registers fall into the
 partition of the clip's apply input. The runner reads these settings from
-three optional columns of that file. The proof holds under smtbmc. It takes
-about 50 minutes of wall time with two jobs, so the row was run with
-``--limit 5400``. The same configuration with a control fault in that
-partition (apply taken with the bypass flag not inverted) fails in the
-partition of the first lane's apply input.
+three optional columns of that file. The proof holds under smtbmc for the
+stage with two generators, the configuration of the clip build of
+``cfr-unit``, and is not run at the shipped eight. It took 3,017 s of wall
+time with two jobs, so the row was run with ``--limit 5400``. The same
+configuration with a control fault in that partition (apply taken with the
+bypass flag not inverted) fails in the partition of the first lane's apply
+input. The proof is longer than the runner's default limit of 1800 s per
+step, so ``make mutants`` can stop it at that limit. For that case M94 is
+waived in ``dv/mutants/waivers.tsv``, the second of the two waivers the
+table allows. With the RAM wrappers blackboxed the proof also holds, but it
+took 2,092 s with one job, still above the limit, so the table keeps the proof
+of the whole stage.
 
 The clip commits moved the lines of nine rows: M03 (``crb_regs.sv``, now line
 273), M07 and M15 (``crb_regs_chain.sv``, lines 182 and 181), M17 and M27
