@@ -83,7 +83,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | alignment estimate, start to estimates | 22,000 clocks | 21,118 | `make tb-test` (assertion a_estimation_clocks) |
 | self-checking tests, unit and top level, targets included | all pass | 693 passed, 2 failed in the `.ci/run` of revision `39e94ec`, the current RTL: duc_nco_edges and duc_gain_enable read the DAC port before the new plan had settled through the last stage's clip, and with 13 more settle clocks both pass at seed 1 (the whole suite was not run again); the crest-factor miss is listed, not counted. 669 passed, 0 failed on revision `1c48bec` before the clip | `make test` |
 | proofs and their test bugs | all pass | 34 passed, 0 failed (five proofs, their simulation twins and test bugs), revision `39e94ec` | `make formal` |
-| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 100 rows in one run of revision `39e94ec`: 97 killed by their tests (M43, waived, among them), 2 proved equivalent with eqy, and M94 (the reset value of the clip's bypass register) survived; its eqy proof has since passed outside the runner in 50 min, beyond the runner's 1,800 s step limit, so the row is also waived with its reason, the second of the two waivers | `make mutants` |
+| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 100 rows in one run of revision `39e94ec`: 97 killed by their tests (M43, waived, among them), 2 proved equivalent with eqy, and M94 (the reset value of the clip's bypass register) survived; its eqy proof (the stage built with the clip and two generators) has since passed in the runner with a longer step limit, in 3,017 s with two jobs, beyond the default limit of 1,800 s, so the row is also waived for a run with the default limit, the second of the two waivers | `make mutants` |
 | line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 99.1 % lines (5,218 of 5,263), 98.4 % branches (1,844 of 1,874); 66 of 66 cover points, revision `1c48bec`, before the clip; not measured with the clip, because `make coverage` runs only after a passing `make test` and the run of revision `39e94ec` had the two failures above | `make coverage` |
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
 | the reduced top's synthesized netlist (2,709,095 cells, 73 macros, synthesized before the last RTL changes, which the verification chapter names) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
