@@ -77,7 +77,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | clocks from capture start to LUT swap, every chain | at most 150,000 | at most 89,755 in all three runs | `make adapt-target` and its two variants |
 | PAPR at 0.01 % CCDF and CFR-added EVM per carrier | 7.5 dB and 2.0 % | 7.49 dB and 2.59 % / 2.58 %, **missed** (ACLR 59.3 dB, 498 samples clipped by the last stage) | `make cfr-target` |
 | lowest EVM at 7.5 dB PAPR of an ideal CFR whose correction stays on the occupied subcarriers, same signal | (bound, no target) | 2.36 % / 2.36 %, so no in-band CFR reaches 2.0 % on this signal; peak cancellation reaches 2.07 % only at a CFR-added ACLR of 45.4 dB | `make cfr-sweep` |
-| CFR output above the last stage's threshold by more than 1 LSB, other than at a counted, dropped peak | no sample | none of 737,284 at the operating point and none of 8,847,372 in three further seeds of eight slots (no peak dropped); the unit bench's clip build, none of 222,594; at the DAC port, none of 61,724 on the shipped build (one carrier, thresholds 9500 / 9000 / 8500) and none of 38,062 per seed on the reduced build with 20 to 28 dropped peaks, where the RTL before the clip left 15 uncovered samples (up to 436 LSB over) and 15 / 30 | `make cfr-target`, `make cfr-bound`, `make cfr-unit`, `make tb-smoke` (shipped_cfr_clip), `make tb-test` (cfr_clip_drops) |
+| CFR output above the last stage's threshold by more than 1 LSB, other than at a counted, dropped peak | no sample | none of 737,284 at the operating point and none of 8,847,372 in three further seeds of eight slots (no peak dropped); the unit bench's clip build, none of 222,594; at the DAC port, none of 61,724 on the shipped build (one carrier, thresholds 9500 / 9000 / 8500) and none of 38,062 per seed on the reduced build with 20 to 28 dropped peaks | `make cfr-target`, `make cfr-bound`, `make cfr-unit`, `make tb-smoke` (shipped_cfr_clip), `make tb-test` (cfr_clip_drops) |
 | upconverter images and NCO spurs, RTL output | 70 dB and 90 dB below the carrier | -86.5 dBc and -113.5 dBc | `make duc-spectrum` |
 | accumulator and solver durations | 52,000 and 8,000 clocks | 49,828 and 4,933 | `make accum-unit`, `make solver-unit` |
 | alignment estimate, start to estimates | 22,000 clocks | 21,118 | `make tb-test` (assertion a_estimation_clocks) |
