@@ -171,7 +171,7 @@ These faults were found after release by tests against the requirements. The out
      - Covering test or run
      - Outcome
    * - F1
-     - The last CFR stage left samples above its threshold with no dropped peak counted. Peak cancellation brings only the peak point down to the threshold, so shoulders of allocated peaks, the other candidates of a grouping window and regrowth from neighbouring pulses passed on above it. A top-level test with one carrier and thresholds of 9500, 9000 and 8500 found 15 of them at the DAC port, up to 436 LSB (5.1 %) over 8500, and the crest-factor run found 159, up to 627 LSB over (revision ``478b639``).
+     - The last CFR stage left samples above its threshold with no dropped peak counted. Peak cancellation brings only the peak point down to the threshold, so shoulders of allocated peaks, the other candidates of a grouping window and regrowth from neighbouring pulses passed on above it. A top-level test with one carrier and thresholds of 9500, 9000 and 8500 found 15 of them at the DAC port, up to 436 LSB (5.1 %) over 8500, the crest-factor run found 159, up to 627 LSB over, and a reduced-build test with both carriers at a power that makes the generators drop peaks found 15 and 30 at seeds 1 and 2 that no counted, dropped peak covered (revision ``478b639``). A build of the CFR stage bench without the clip flagged 5,592 such samples and failed 21 of its 26 tests.
      - high
      - The last stage clips its output to its threshold. A sample whose power is above T^2 is scaled by T / \|y\| less a margin that keeps every clipped sample under the threshold, and each clipped sample counts in CRB_CH_CNT_CFR_CLIP. The clip adds 13 clocks, so the last stage takes 89 clocks and the latency from strobe to DAC port is 314.
      - ``cfr-unit`` (the clip build judges the invariant on every valid sample of every test, with clip_threshold_edges, clip_full_scale, clip_power_edges, clip_bypass, clip_plan_marker, clip_close_markers, clip_markers_lock_spacing, clip_flush and clip_dense_drops), ``cfr-target`` and ``cfr-bound`` (every valid sample of the last stage judged), ``tb-smoke:shipped_cfr_clip`` and ``tb-test:cfr_clip_drops`` (every DAC sample within 8500 + 1 LSB unless a counted, dropped peak lies within 64 samples, the counter equal to the model's), ``model-test`` (clip arithmetic, clip stage, twin and counter)

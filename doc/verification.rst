@@ -2238,19 +2238,19 @@ Results
      - ``cfr-bound``
    * - the same at the crest-factor operating point
      - the same
-     - no violation in 737,284 samples judged, none over the threshold plus 1 LSB, 498 clipped, no model difference (RTL of revision ``4fb80ae``). On revision ``478b639``, without the clip, 159 samples were over by up to 627 LSB with no dropped peak
+     - no violation in 737,284 samples judged, none over the threshold plus 1 LSB, 498 clipped, no model difference (RTL of revision ``4fb80ae``)
      - ``cfr-target``
    * - the same in every test of the CFR stage bench's clip build
      - the same
-     - no violation in 222,594 samples judged, 11,362 of them above the threshold before the clip and all clipped. The suite gave 45 passed, 0 failed, with clip_marker_burst_g2 a listed known issue (RTL of revision ``4fb80ae``). A build of the bench without the clip, outside the repository, flagged 5,592 violations and failed 21 of its 26 tests
+     - no violation in 222,594 samples judged, 11,362 of them above the threshold before the clip and all clipped. The suite gave 45 passed, 0 failed, with clip_marker_burst_g2 a listed known issue (RTL of revision ``4fb80ae``)
      - ``cfr-unit``
    * - the same at the DAC port, shipped build, one carrier, thresholds 9500, 9000 and 8500, seed 1
      - no DAC sample over 8500 + 1 LSB except near a counted, dropped peak
-     - none over in 61,724 samples judged, 32 clipped (revision ``4fb80ae``). On revision ``478b639`` 15 samples were over by up to 436 LSB
+     - none over in 61,724 samples judged, 32 clipped (revision ``4fb80ae``)
      - ``tb-smoke`` (shipped_cfr_clip)
    * - the same, reduced build, both carriers at a power that makes the generators drop peaks, seeds 1 and 2
      - the same
-     - no uncovered sample in 38,062 judged per seed, 86 and 93 clipped, 28 and 20 dropped peaks counted and read back from the drop log (revision ``4fb80ae``). On revision ``478b639`` 15 and 30 samples were uncovered
+     - no uncovered sample in 38,062 judged per seed, 86 and 93 clipped, 28 and 20 dropped peaks counted and read back from the drop log (revision ``4fb80ae``)
      - ``tb-test`` (cfr_clip_drops)
    * - self-checking suites, unit and top level, targets included
      - all pass
