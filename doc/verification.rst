@@ -130,10 +130,10 @@ Test plan
      - passing
    * - last CFR stage within its threshold plus 1 LSB outside counted, dropped peaks, every clipped sample counted: thresholds of 0 and 46341, full scale and saturation before the clip, powers of exactly T^2 and T^2 + 1, bypassed beats, plan markers inside clipped runs and as close as the plan lock allows, flushes, clusters denser than the generators, and one carrier under thresholds of 9500, 9000 and 8500 at the DAC port
      - unit: CFR clip_threshold_edges, clip_full_scale, clip_power_edges, clip_bypass, clip_plan_marker, clip_close_markers, clip_markers_lock_spacing, clip_marker_burst, clip_flush, clip_dense_drops and every other test of the clip build; top: cfr_clip_drops; shipped: shipped_cfr_clip; ``make cfr-target``, ``make cfr-bound``
-     - passing in runs of their own targets on the RTL of revision ``4fb80ae``, not yet in a ``make test`` run. clip_marker_burst (four markers 20 clocks apart, outside the two-marker limit of the CFR chapter) fails and is listed as a known issue
+     - passing (``make test`` of revision ``02df3cd``). clip_marker_burst (four markers 20 clocks apart, outside the two-marker limit of the CFR chapter) fails and is listed as a known issue
    * - CRB_CH_CNT_CFR_CLIP of every built stage: reset value, address window, access in the register sweeps and on every chain of the shipped build, a clear in the clock of clipped samples, zero in every stage but the last
      - top: reg_reset_values, reg_access, reg_random, apb_corners, apb_window, clear_race, cfr_stage0, cfr_active, cfr_clip_drops; shipped: shipped_chain_map, shipped_cfr_clip
-     - not yet in a ``make test`` run
+     - passing
    * - pulse bank swap with no pulse mixing banks, writes refused while locked or draining
      - unit: CFR plan_change_mid_symbol; top: pulse_bank_flip, pulse_race, pulse_swap_consecutive
      - passing
@@ -151,7 +151,7 @@ Test plan
      - passing
    * - marker latency of the interface chapter, section Latency (314 clocks from strobe to DAC port), taken from one table of the testbench by every test that times a marker against its strobe
      - top: marker_edges, dl_edge_latency, lut_read_at_swap, tdd_strobe_edges, dualband_swap_plan, dualband_markers
-     - not yet in a ``make test`` run at 314 clocks
+     - passing
    * - requests that meet on one register, memory word or protocol state, placed in the clock that the concurrent request tables of the interface and adaptation engine chapters name, with the meeting itself checked in each case
      - top: plan_release_write, swap_done_write, flush_plan_events, flush_strobe_edge, underflow_clear_race, droplog_clear_race, droplog_clear_two_stages, lut_read_swap_edge, pulse_read_flip_edge, lut_own_edge, start_state_edge, obs_select_handover, engine_end_races, setting_selection_edge, engine_swap_done_races, adapt_reset_swap_done_races, chain_reset_swap_done_races, basis_capture_edge, check_threshold_edge, strobe_err_clear_race, capture_own_edge, capture_setting_edge, rho_start_edge, solver_start_edge, solver_damping_start_edge, solver_threshold_start_edge, obs_delay_start_edge
      - passing
@@ -2254,19 +2254,19 @@ Results
      - ``tb-test`` (cfr_clip_drops)
    * - self-checking suites, unit and top level, targets included
      - all pass
-     - 669 passed, 0 failed (revision ``1c48bec``); the crest-factor miss is listed, not counted
+     - 695 passed, 0 failed (revision ``02df3cd``); the crest-factor miss and clip_marker_burst_g2 of ``cfr-unit`` are listed, not counted
      - ``test``
    * - proofs with their simulation twins and deliberate test bugs
      - all pass
-     - 34 passed, 0 failed (revision ``1c48bec``)
+     - 34 passed, 0 failed (revision ``02df3cd``)
      - ``formal``
    * - deliberate one-line RTL faults of the mutant table caught
      - every row, at most two waived
-     - 92 rows: 89 killed by their tests, 2 proved equivalent with eqy (M18, M21), 1 waived with its reason (M43), all in one run (revision ``1c48bec``)
+     - 100 rows: 96 killed by their tests, 2 proved equivalent with eqy (M18, M21), 2 waived with their reasons (M43, and M94, whose proof the runner stopped at its 1,800 s limit), all in one run (revision ``02df3cd``)
      - ``mutants``
    * - line and branch coverage of the RTL, and the test plan's cover points
      - 90 % each, every cover point
-     - 99.1 % of lines and 98.4 % of branches; 66 of 66 cover points (revision ``1c48bec``)
+     - 99.1 % of lines (5,335 of 5,381) and 98.4 % of branches (1,875 of 1,906); 66 of 66 cover points (revision ``02df3cd``)
      - ``coverage``
    * - PAPR at 0.01 % CCDF and CFR-added EVM per carrier
      - 7.5 dB and 2.0 %
@@ -2726,7 +2726,8 @@ time with two jobs, so the row was run with ``--limit 5400``. The same
 configuration with a control fault in that partition (apply taken with the
 bypass flag not inverted) fails in the partition of the first lane's apply
 input. The proof is longer than the runner's default limit of 1800 s per
-step, so ``make mutants`` can stop it at that limit. For that case M94 is
+step, so ``make mutants`` can stop it at that limit, as it did in the
+``.ci/run`` of revision ``02df3cd``. For that case M94 is
 waived in ``dv/mutants/waivers.tsv``, the second of the two waivers the
 table allows. With the RAM wrappers blackboxed the proof also holds, but it
 took 2,092 s with one job, still above the limit, so the table keeps the proof
@@ -2852,6 +2853,9 @@ The shipped build runs on one simulation thread. Verilator's worker threads wait
    * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, revision ``1c48bec``
      - 45 min 20 s (214 min of CPU time)
      - no other run on the machine; every target passed: ``make test`` 669 passed and 0 failed, coverage, 34 proofs and every mutant row; the tests and groups start longest first, and the last test to finish was lead_in_timeout_reset, started first but sharing the cores with the other runs until they ended
+   * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, revision ``02df3cd``
+     - 61 min 54 s (about 255 min of CPU time, the machine's busy time over the run)
+     - every target passed: ``make test`` 695 passed and 0 failed, coverage, 34 proofs and all 100 mutant rows (96 killed, 2 equivalent, 2 waived); the last 20 minutes were M94's eqy proof alone on one core until the runner stopped it at 1,800 s, and in those minutes a two-core run of the same tests used two other cores
    * - ``.ci/run`` from a fresh clone with an empty HOME, six cores (``taskset -c 2-7``), revision ``66d1a1f``
      - 83 min 18 s
      - the two-core run below and equivalence proofs used the other two cores; every target passed: ``make test`` 620 passed and 0 failed, coverage, 28 proofs and all 83 mutant rows (80 killed, 2 equivalent, 1 waived); in the run before it, on revision ``4818e36``, the tests failed only on the 120 s and 180 s wall-clock limits of four new tests, now 600 s to 900 s, and that run was stopped during the mutants

@@ -81,10 +81,10 @@ Measured on this repository's own testbenches. Each figure names the make target
 | upconverter images and NCO spurs, RTL output | 70 dB and 90 dB below the carrier | -86.5 dBc and -113.5 dBc | `make duc-spectrum` |
 | accumulator and solver durations | 52,000 and 8,000 clocks | 49,828 and 4,933 | `make accum-unit`, `make solver-unit` |
 | alignment estimate, start to estimates | 22,000 clocks | 21,118 | `make tb-test` (assertion a_estimation_clocks) |
-| self-checking tests, unit and top level, targets included | all pass | 693 passed, 2 failed in the `.ci/run` of revision `39e94ec`, the current RTL: duc_nco_edges and duc_gain_enable read the DAC port before the new plan had settled through the last stage's clip, and with 13 more settle clocks both pass at seed 1 (the whole suite was not run again); the crest-factor miss is listed, not counted. 669 passed, 0 failed on revision `1c48bec` before the clip | `make test` |
-| proofs and their test bugs | all pass | 34 passed, 0 failed (five proofs, their simulation twins and test bugs), revision `39e94ec` | `make formal` |
-| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 100 rows in one run of revision `39e94ec`: 97 killed by their tests (M43, waived, among them), 2 proved equivalent with eqy, and M94 (the reset value of the clip's bypass register) survived; its eqy proof (the stage built with the clip and two generators) has since passed in the runner with a longer step limit, in 3,017 s with two jobs, beyond the default limit of 1,800 s, so the row is also waived for a run with the default limit, the second of the two waivers | `make mutants` |
-| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 99.1 % lines (5,218 of 5,263), 98.4 % branches (1,844 of 1,874); 66 of 66 cover points, revision `1c48bec`, before the clip; not measured with the clip, because `make coverage` runs only after a passing `make test` and the run of revision `39e94ec` had the two failures above | `make coverage` |
+| self-checking tests, unit and top level, targets included | all pass | 695 passed, 0 failed in the `.ci/run` of revision `02df3cd`, the current RTL and tests; the crest-factor miss and cfr-unit:clip_marker_burst_g2 are listed, not counted | `make test` |
+| proofs and their test bugs | all pass | 34 passed, 0 failed (five proofs, their simulation twins and test bugs), revision `02df3cd` | `make formal` |
+| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 100 rows in one run of revision `02df3cd`: 96 killed by their tests, 2 proved equivalent with eqy (M18, M21) and 2 waived with their reasons: M43, and M94 (the reset value of the clip's bypass register), whose eqy proof was stopped at the runner's limit of 1,800 s per step; the same proof passed in the runner with `--limit 5400` in 3,017 s with two jobs | `make mutants` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 99.1 % lines (5,335 of 5,381), 98.4 % branches (1,875 of 1,906); 66 of 66 cover points, revision `02df3cd` | `make coverage` |
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
 | the reduced top's synthesized netlist (2,709,095 cells, 73 macros, synthesized before the last RTL changes, which the verification chapter names) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
 | the reduced top's netlist from X in Icarus through reset, then APB reads, an AXI read and carrier beats | every control output known after reset | every control output known and every answer as specified, in three runs of 0.70 to 0.87 million cells, because the whole netlist needs about 25 GB to compile; the second chain is in no run | `make gls-top-x` |
@@ -93,7 +93,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis (revision `4fb80ae` at 2712.67 ps, as at 2713 ps); after layout at 2713 ps (revision `3ef5aa1` and earlier runs) these paths closed where they were laid out: +13.5 ps into the pulse memory (`crb_cfr_pulse_gen`), +20.1 ps into the pulse software copy (`crb_cfr_mem_port`) and +5.9 ps into the delay line (one of the three `crb_cfr_cancel` variants); none of these units was laid out at 2712.67 ps; into the capture buffer macros, `crb_capture` had +25.1 ps after clock-tree synthesis and repair in the last run but was stopped at the deadline before routing, and an earlier run at 15 % utilization left -96 ps there, so its routed hold is unknown, **failing** | `make synth`, `make pnr` |
 | layout of every unit of at most 60,000 cells with the units below it (41 units at revision `4fb80ae`; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC, 2712.67 ps clock | every unit in scope routed, no violation, positive slack | last run, on revision `4fb80ae`, three units at a time, stopped at a deadline: 6 of 41 routed with no router violation and positive slack at both corners (`crb_cfr_peak_detect`, `crb_band_split`, `crb_protect_chain`, `crb_cfr_clip`, `crb_regs_chain`, `crb_cfr_rsqrt`; the first three finished a layout here for the first time); `crb_stats` fails setup at WC after global route (-4.78 ps, total -19.6 ps, from the register command to its 32-bit saturation counters) and its detailed route was ended; `crb_regs` was ended in detailed route to free memory; `crb_capture`, `crb_dpd_branch` and `crb_solver_newton` were stopped at the deadline after global route with positive setup and hold; the other 30 were not started; the 14 small units routed clean at 2713 ps on revision `3ef5aa1` are not laid out at the new clock; the larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
 
-Revision `39e94ec` (the current RTL and every test but the two settle fixes) was run with `.ci/run` from a fresh clone with an empty HOME on the eight cores of a machine that also ran mutant equivalence proofs. Lint, elaboration and the proofs passed; `make test` gave 693 passed and 2 failed (above), so coverage did not run; the mutant run gave 99 rows killed or proved equivalent and M94 surviving, which is waived since. The run took 49 min 46 s. Revision `1c48bec`, before the clip, passed every target of the test command in 45 min 20 s (214 min of CPU time) on an idle eight-core machine. On two cores (`taskset -c 0,1`) `.ci/run` last passed in 64 min 1 s on revision `a72cb94`, and no later revision is timed on two cores (known issues).
+Revision `02df3cd` (the current RTL and tests) passed every target of the test command with `.ci/run` from a fresh clone with an empty HOME on eight cores in 61 min 54 s, about 255 min of CPU time; the last 20 minutes were M94's eqy proof alone on one core until the runner stopped it at its limit, while a two-core run of the same tests used two other cores. On two cores (`taskset -c 0,1`) `.ci/run` last passed in 64 min 1 s on revision `a72cb94`, and no later revision is timed on two cores (known issues).
 
 ## Known issues
 
