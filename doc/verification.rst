@@ -2856,6 +2856,9 @@ The shipped build runs on one simulation thread. Verilator's worker threads wait
    * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, revision ``02df3cd``
      - 61 min 54 s (about 255 min of CPU time, the machine's busy time over the run)
      - every target passed: ``make test`` 695 passed and 0 failed, coverage, 34 proofs and all 100 mutant rows (96 killed, 2 equivalent, 2 waived); the last 20 minutes were M94's eqy proof alone on one core until the runner stopped it at 1,800 s, and in those minutes a two-core run of the same tests used two other cores
+   * - ``.ci/run`` from a fresh clone with an empty HOME, two cores (``taskset -c 0,1``), revision ``b97e378`` (the RTL and tests of ``02df3cd``)
+     - 114 min 31 s
+     - every target passed with the figures of the eight-core run above; lint, elaboration and ``make test`` took 56 min, coverage, the proofs and the mutant rows other than M94 28.5 min, and M94's eqy proof ran alone on one core for the last 29.5 min until the runner stopped it at 1,800 s; the eight-core run used the other cores during its first 22 minutes
    * - ``.ci/run`` from a fresh clone with an empty HOME, six cores (``taskset -c 2-7``), revision ``66d1a1f``
      - 83 min 18 s
      - the two-core run below and equivalence proofs used the other two cores; every target passed: ``make test`` 620 passed and 0 failed, coverage, 28 proofs and all 83 mutant rows (80 killed, 2 equivalent, 1 waived); in the run before it, on revision ``4818e36``, the tests failed only on the 120 s and 180 s wall-clock limits of four new tests, now 600 s to 900 s, and that run was stopped during the mutants

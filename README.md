@@ -93,7 +93,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | hold slack before placement, fast corner | positive | -2.3 ps on 15,060 flip-flop to macro pins in the CFR stages, **failing** before clock-tree synthesis (revision `4fb80ae` at 2712.67 ps, as at 2713 ps); after layout at 2713 ps (revision `3ef5aa1` and earlier runs) these paths closed where they were laid out: +13.5 ps into the pulse memory (`crb_cfr_pulse_gen`), +20.1 ps into the pulse software copy (`crb_cfr_mem_port`) and +5.9 ps into the delay line (one of the three `crb_cfr_cancel` variants); none of these units was laid out at 2712.67 ps; into the capture buffer macros, `crb_capture` had +25.1 ps after clock-tree synthesis and repair in the last run but was stopped at the deadline before routing, and an earlier run at 15 % utilization left -96 ps there, so its routed hold is unknown, **failing** | `make synth`, `make pnr` |
 | layout of every unit of at most 60,000 cells with the units below it (41 units at revision `4fb80ae`; units of a single macro are laid out inside the units that hold them): routed, DRC, setup and hold slack after routing at WC and BC, 2712.67 ps clock | every unit in scope routed, no violation, positive slack | last run, on revision `4fb80ae`, three units at a time, stopped at a deadline: 6 of 41 routed with no router violation and positive slack at both corners (`crb_cfr_peak_detect`, `crb_band_split`, `crb_protect_chain`, `crb_cfr_clip`, `crb_regs_chain`, `crb_cfr_rsqrt`; the first three finished a layout here for the first time); `crb_stats` fails setup at WC after global route (-4.78 ps, total -19.6 ps, from the register command to its 32-bit saturation counters) and its detailed route was ended; `crb_regs` was ended in detailed route to free memory; `crb_capture`, `crb_dpd_branch` and `crb_solver_newton` were stopped at the deadline after global route with positive setup and hold; the other 30 were not started; the 14 small units routed clean at 2713 ps on revision `3ef5aa1` are not laid out at the new clock; the larger modules are not laid out on this machine and are listed in `syn/README.md`, **failing** | `make pnr` |
 
-Revision `02df3cd` (the current RTL and tests) passed every target of the test command with `.ci/run` from a fresh clone with an empty HOME on eight cores in 61 min 54 s, about 255 min of CPU time; the last 20 minutes were M94's eqy proof alone on one core until the runner stopped it at its limit, while a two-core run of the same tests used two other cores. On two cores (`taskset -c 0,1`) `.ci/run` last passed in 64 min 1 s on revision `a72cb94`, and no later revision is timed on two cores (known issues).
+Revision `02df3cd` (the current RTL and tests) passed every target of the test command with `.ci/run` from a fresh clone with an empty HOME on eight cores in 61 min 54 s, about 255 min of CPU time; the last 20 minutes were M94's eqy proof alone on one core until the runner stopped it at its limit, while a two-core run of the same tests used two other cores. On two cores (`taskset -c 0,1`) `.ci/run` passed in 114 min 31 s on revision `b97e378` (the same RTL and tests), of which the last 29.5 min were M94's proof until its limit; this is inside the two-hour limit and above the 100-minute aim (known issues).
 
 ## Known issues
 
