@@ -91,8 +91,10 @@ $(BUILD)/%/timing.rpt: $(BUILD)/%/netlist.v $$(foreach unit,$$(HIER_BELOW_$$*),$
 
 # a flat timing of the whole shipped design does not fit the machine
 ifeq ($(TOP_TIMING),modules)
-$(BUILD)/$(TOP)/models.v: $(foreach unit,$(HIER_CHILDREN_$(TOP)),$(BUILD)/$(unit)/netlist.v) $(SYN_DIR)/port_models.py
-	python3 $(SYN_DIR)/port_models.py $(filter %.v,$^) --out $@
+# the children's reports name their feedthrough outputs
+$(BUILD)/$(TOP)/models.v: $(foreach unit,$(HIER_CHILDREN_$(TOP)),$(BUILD)/$(unit)/netlist.v $(BUILD)/$(unit)/timing.rpt) $(SYN_DIR)/port_models.py
+	python3 $(SYN_DIR)/port_models.py --out $@ \
+	  $(foreach unit,$(HIER_CHILDREN_$(TOP)),--unit $(BUILD)/$(unit)/netlist.v $(BUILD)/$(unit)/timing.rpt)
 
 $(BUILD)/$(TOP)/timing.rpt: $(BUILD)/$(TOP)/netlist.v $(BUILD)/$(TOP)/models.v $(SYN_DIR)/sta_synth.tcl
 	cd $(BUILD)/$(TOP) && ulimit -v $(STA_MEMORY_KB) && \

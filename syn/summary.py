@@ -68,12 +68,41 @@ def table_rows(body):
     return [row.split() for row in rows if row.strip() and not row.lstrip().startswith("-")]
 
 
+def arrivals(body, path):
+    """Endpoint and actual arrival of every row of an end table."""
+    found = {}
+    for row in table_rows(body):
+        if len(row) != 6 or row[-1] not in ("(MET)", "(VIOLATED)"):
+            raise ValueError(f"{path}: unparsed line {' '.join(row)}")
+        found[row[0]] = float(row[-3])
+    return found
+
+
+def through(text, blocks, path):
+    """Where each feedthrough output of a port model goes, by kind of endpoint."""
+    count = int(value(text, r"^through outputs (\d+)$", path).group(1))
+    found = {}
+    for key, body in blocks.items():
+        if not key.startswith("through "):
+            continue
+        ends = []
+        for line in body.splitlines():
+            fields = line.split()
+            if len(fields) != 3 or fields[0] != "reaches" or fields[1] not in ("port", "unit", "pin"):
+                raise ValueError(f"{path}: unparsed line {line}")
+            ends.append((fields[1], fields[2]))
+        found[key.split(None, 1)[1]] = ends
+    if len(found) != count:
+        raise ValueError(f"{path}: {count} feedthrough outputs but {len(found)} through sections")
+    return found
+
+
 def timing(path, glue):
     text = read(path)
     if not re.search(r"^sta done$", text, re.M):
         raise ValueError(f"{path}: timing run did not finish")
     blocks = sections(text, path)
-    report = {"slack": {}, "arrival": {}, "glue": {}, "failing": []}
+    report = {"slack": {}, "arrival": {}, "registered": {}, "every": {}, "glue": {}, "failing": []}
     for corner in CORNERS:
         for check in CHECKS:
             report["slack"][check, corner] = float(value(text, rf"^worst {check} {corner} (\S+)$", path).group(1))
@@ -83,11 +112,20 @@ def timing(path, glue):
             rows = table_rows(blocks[f"outputs {check} {corner}"])
             report["arrival"][check, corner] = float(rows[0][-3]) if rows else None
             if glue:
-                for name in ("ports_to_units", "units_to_units", "units_to_ports"):
+                for name in ("ports_to_units", "units_to_units", "units_to_ports", "units_to_registers"):
                     rows = table_rows(blocks[f"glue {name} {check} {corner}"])
-                    report["glue"][name, check, corner] = (float(rows[0][-3]), [rows[0][0]]) if rows else None
-    report["feedthrough"] = len(table_rows(blocks["feedthrough"]))
+                    report["glue"][name, check, corner] = (float(rows[0][-3]), [rows[0][0]], float(rows[0][-4])) if rows else None
+        registered = arrivals(blocks[f"registered max {corner}"], path)
+        report["registered"][corner] = max(registered.values()) if registered else None
+        report["every"][corner] = arrivals(blocks[f"every output max {corner}"], path)
+    report["feedthrough"] = set(arrivals(blocks["feedthrough"], path))
+    if glue:
+        report["through"] = through(text, blocks, path)
     return report
+
+
+def instances_in(netlist_path, unit):
+    return len(re.findall(rf"^\s*{re.escape(unit)}\s", read(netlist_path), re.M))
 
 
 def budgets(sdc_path):
@@ -175,36 +213,72 @@ def main():
     if args.top_timing == "modules" and args.top in reports:
         children = variables[f"HIER_CHILDREN_{args.top}"]
         glue = reports[args.top]["glue"]
-        # a feedthrough output hides the arrival of the registered outputs behind it
-        registered = [child for child in children if child in reports and not reports[child]["feedthrough"]]
+
+        # the registered figure covers every output that no input reaches
         for child in children:
-            if child in reports and reports[child]["feedthrough"]:
-                problems.append(
-                    f"FAIL {args.top}: {child} has {reports[child]['feedthrough']} feedthrough outputs, so the input budget "
-                    "of the units it drives is not established from its report"
+            if child not in reports:
+                continue
+            report = reports[child]
+            for corner in CORNERS:
+                every = report["every"][corner]
+                registered = report["registered"][corner]
+                latest = report["arrival"]["max", corner]
+                if latest is not None and (not every or abs(max(every.values()) - latest) > 0.005):
+                    problems.append(f"FAIL {child}: the outputs at {corner} do not agree with the latest output arrival")
+                for output, arrival in sorted(every.items()):
+                    if output in report["feedthrough"]:
+                        continue
+                    if registered is None or arrival > registered + 0.005:
+                        problems.append(
+                            f"FAIL {child}: output {output} arrives at {arrival:.1f} ps at {corner}, "
+                            "later than every output launched by a register, and no input reaches it"
+                        )
+
+        # a feedthrough output may go to block outputs only
+        expected = 0
+        for child in children:
+            if child in reports:
+                expected += len(reports[child]["feedthrough"]) * instances_in(
+                    os.path.join(args.build, args.top, "netlist.v"), child
                 )
+        ends = reports[args.top]["through"]
+        if len(ends) != expected:
+            problems.append(f"FAIL {args.top}: {len(ends)} feedthrough outputs in the port models, {expected} in the reports")
+        for output, reached in sorted(ends.items()):
+            for kind, name in reached:
+                if kind != "port":
+                    problems.append(f"FAIL {args.top}: feedthrough output {output} reaches {name}, not only block outputs")
+            ports = [name for kind, name in reached if kind == "port"]
+            notes.append(f"{args.top}: feedthrough output {output} goes to {', '.join(ports) if ports else 'no endpoint'}")
+
         for corner in CORNERS:
             known = [reports[child]["arrival"]["max", corner] for child in children if child in reports]
             known = [arrival for arrival in known if arrival is not None]
             latest = max(known) if len(known) == len(children) else None
-            through = [reports[child]["arrival"]["max", corner] for child in registered]
-            through = [arrival for arrival in through if arrival is not None]
-            latest_registered = max(through) if through else 0.0
+            registered_arrivals = [reports[child]["registered"][corner] for child in children if child in reports]
+            registered_arrivals = [arrival for arrival in registered_arrivals if arrival is not None]
+            latest_registered = max(registered_arrivals) if registered_arrivals else None
             early = [reports[child]["arrival"]["min", corner] for child in children if child in reports]
             early = [arrival for arrival in early if arrival is not None]
             if latest is None:
                 problems.append(f"FAIL {args.top}: output arrival missing for a child at {corner}")
                 continue
             checks = [
-                ("units_to_units", "max", latest_registered, io_max, "registered unit output and glue within the input budget"),
-                ("units_to_ports", "max", latest, period - io_max, "unit output and glue within the output budget"),
-                ("ports_to_units", "max", 0.0, io_max, "block input and glue within the unit input budget"),
+                ("units_to_units", latest_registered, io_max, "registered unit output and glue within the input budget"),
+                ("units_to_registers", latest_registered, None, "registered unit output and glue within the glue register setup"),
+                ("units_to_ports", latest, period - io_max, "unit output and glue within the output budget"),
+                ("ports_to_units", 0.0, io_max, "block input and glue within the unit input budget"),
             ]
-            for name, check, launch, limit, meaning in checks:
-                entry = glue[name, check, corner]
+            for name, launch, limit, meaning in checks:
+                entry = glue[name, "max", corner]
                 if entry is None:
                     notes.append(f"{args.top} {corner}: no {name} path")
                     continue
+                if launch is None:
+                    problems.append(f"FAIL {args.top} {corner}: {name} paths but no registered output arrival of a child")
+                    continue
+                if limit is None:
+                    limit = entry[2]
                 arrival = launch + entry[0]
                 line = f"{args.top} {corner}: {meaning}, {arrival:.1f} <= {limit:.1f} ps ({' -> '.join(entry[1])})"
                 if arrival > limit:
@@ -215,7 +289,7 @@ def main():
                 problems.append(f"FAIL {args.top} {corner}: unit output leaves at {min(early):.1f} ps, before the hold budget")
         for child in children:
             if child in reports and reports[child]["feedthrough"]:
-                notes.append(f"{child}: {reports[child]['feedthrough']} outputs reached from inputs without a register")
+                notes.append(f"{child}: {len(reports[child]['feedthrough'])} outputs reached from inputs without a register")
 
     print(header)
     print("\n".join(rows))
