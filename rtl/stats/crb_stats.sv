@@ -64,11 +64,23 @@ module crb_stats
   logic           [SAMPLE_POWER_W-1:0] peak;
   logic           [       COUNT_W-1:0] ccdf          [NUM_THRESH];
 
-  // registered events and counters
+  // registered events, clears and counters
   crb_event_t                          peak_event_r  [NUM_CHAINS] [  NUM_STAGES][NUM_PEAK_COUNTERS];
   crb_event_t                          sat_event_r   [NUM_CHAINS] [NUM_CARRIERS][ NUM_SAT_COUNTERS];
+  crb_event_t                          peak_inc_r    [NUM_CHAINS] [  NUM_STAGES][NUM_PEAK_COUNTERS];
+  crb_event_t                          sat_inc_r     [NUM_CHAINS] [NUM_CARRIERS][ NUM_SAT_COUNTERS];
+  logic                                peak_clear_r  [NUM_CHAINS] [  NUM_STAGES][NUM_PEAK_COUNTERS];
+  logic                                sat_clear_r   [NUM_CHAINS] [NUM_CARRIERS][ NUM_SAT_COUNTERS];
   logic           [       COUNT_W-1:0] peak_count    [NUM_CHAINS] [  NUM_STAGES][NUM_PEAK_COUNTERS];
   logic           [       COUNT_W-1:0] sat_count     [NUM_CHAINS] [NUM_CARRIERS][ NUM_SAT_COUNTERS];
+
+  // addressed counter
+  logic           [       COUNT_W-1:0] held_count;
+  crb_event_t                          held_inc;
+  logic                                held_clear;
+  logic           [       COUNT_W-1:0] held_base;
+  logic           [         COUNT_W:0] held_sum;
+  logic           [       COUNT_W-1:0] count_value;
 
   // access decode
   crb_stats_reg_t                      kind;
@@ -76,6 +88,7 @@ module crb_stats
   logic           [       INDEX_W-1:0] chain;
   logic           [       INDEX_W-1:0] unit;
   logic           [       INDEX_W-1:0] sub;
+  logic           [    APB_DATA_W-1:0] current;
   logic           [    APB_DATA_W-1:0] value;
   logic           [    APB_DATA_W-1:0] merged;
   logic                                range_bad;
@@ -122,50 +135,69 @@ module crb_stats
     end
   end
 
+  // image of the writable registers
+  always_comb begin
+    current = '0;
+    case (kind)
+      STATS_CTRL: current = {23'd0, dl_only_r, 2'd0, tap_r, 2'd0, chain_r};
+      STATS_LENGTH: current = {1'b0, length_r};
+      STATS_IRQ_ENABLE: current[0] = done_enable_r;
+      STATS_THRESH: current = thresh_r[entry];
+      default: current = '0;
+    endcase
+  end
+
+  // The counter flops run one clock behind the registers, so a read returns the value that the
+  // counter takes at the next edge.
+  always_comb begin
+    held_count = '0;
+    held_inc   = '0;
+    held_clear = 1'b0;
+    for (int c = 0; c < NUM_CHAINS; c++) begin
+      for (int s = 0; s < NUM_STAGES; s++) begin
+        for (int n = 0; n < NUM_PEAK_COUNTERS; n++) begin
+          if ((kind == STATS_PEAK_COUNT) && (32'(chain) == c) && (32'(unit) == s) && (32'(sub) == n)) begin
+            held_count = peak_count[c][s][n];
+            held_inc   = peak_inc_r[c][s][n];
+            held_clear = peak_clear_r[c][s][n];
+          end
+        end
+      end
+      for (int k = 0; k < NUM_CARRIERS; k++) begin
+        for (int n = 0; n < NUM_SAT_COUNTERS; n++) begin
+          if ((kind == STATS_SAT_COUNT) && (32'(chain) == c) && (32'(unit) == k) && (32'(sub) == n)) begin
+            held_count = sat_count[c][k][n];
+            held_inc   = sat_inc_r[c][k][n];
+            held_clear = sat_clear_r[c][k][n];
+          end
+        end
+      end
+    end
+
+    held_base = held_clear ? '0 : held_count;
+    held_sum = {1'b0, held_base} + (COUNT_W + 1)'(held_inc);
+    count_value = held_sum[COUNT_W] ? '1 : held_sum[COUNT_W-1:0];
+  end
+
   // read image of the addressed register
   always_comb begin
-    value = '0;
+    value = current;
     case (kind)
-      STATS_CTRL: value = {23'd0, dl_only_r, 2'd0, tap_r, 2'd0, chain_r};
-      STATS_LENGTH: value = {1'b0, length_r};
       STATS_STATUS: value[0] = busy;
       STATS_IRQ_STATUS: value[0] = done_r;
-      STATS_IRQ_ENABLE: value[0] = done_enable_r;
       STATS_SAMPLES: value = samples;
       STATS_POWER_LO: value = power_sum[HALF_SUM_W-1:0];
       STATS_POWER_HI: value = power_sum[POWER_SUM_W-1:HALF_SUM_W];
       STATS_PEAK: value = peak;
-      STATS_THRESH: value = thresh_r[entry];
       STATS_CCDF: value = ccdf[entry];
-      STATS_PEAK_COUNT: begin
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          for (int s = 0; s < NUM_STAGES; s++) begin
-            for (int n = 0; n < NUM_PEAK_COUNTERS; n++) begin
-              if ((32'(chain) == c) && (32'(unit) == s) && (32'(sub) == n)) begin
-                value = peak_count[c][s][n];
-              end
-            end
-          end
-        end
-      end
-      STATS_SAT_COUNT: begin
-        for (int c = 0; c < NUM_CHAINS; c++) begin
-          for (int k = 0; k < NUM_CARRIERS; k++) begin
-            for (int n = 0; n < NUM_SAT_COUNTERS; n++) begin
-              if ((32'(chain) == c) && (32'(unit) == k) && (32'(sub) == n)) begin
-                value = sat_count[c][k][n];
-              end
-            end
-          end
-        end
-      end
-      default: value = '0;
+      STATS_PEAK_COUNT, STATS_SAT_COUNT: value = count_value;
+      default: ;
     endcase
   end
 
   // write merge and range checks
   always_comb begin
-    merged = apply_write(value, i_reg_cmd.wdata, i_reg_cmd.strb);
+    merged = apply_write(current, i_reg_cmd.wdata, i_reg_cmd.strb);
     case (kind)
       STATS_CTRL: range_bad = (32'(merged[1:0]) >= NUM_CHAINS) || (merged[5:4] == 2'd3);
       STATS_LENGTH: range_bad = (merged == '0) || merged[APB_DATA_W-1];
@@ -176,8 +208,11 @@ module crb_stats
 
     start = write_en && (kind == STATS_CMD) && i_reg_cmd.strb[0] && i_reg_cmd.wdata[0];
     abort = write_en && (kind == STATS_CMD) && i_reg_cmd.strb[0] && i_reg_cmd.wdata[1] && !start;
-    counter_clear = write_en && ((kind == STATS_PEAK_COUNT) || (kind == STATS_SAT_COUNT));
   end
+
+  // counter writes are never refused, so the clear leaves out the range checks
+  assign counter_clear = i_reg_cmd.valid && i_reg_cmd.write
+                         && ((kind == STATS_PEAK_COUNT) || (kind == STATS_SAT_COUNT));
 
   // register access response
   always_ff @(posedge i_clk) begin
@@ -255,12 +290,21 @@ module crb_stats
       .o_ccdf   (ccdf)
   );
 
-  // event inputs
+  // Events and clears reach the counters one clock late, so the command decode ends at a flop
+  // next to each counter and not at its 32 bits.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
-        for (int s = 0; s < NUM_STAGES; s++) peak_event_r[c][s] <= '{default: '0};
-        for (int k = 0; k < NUM_CARRIERS; k++) sat_event_r[c][k] <= '{default: '0};
+        for (int s = 0; s < NUM_STAGES; s++) begin
+          peak_event_r[c][s] <= '{default: '0};
+          peak_inc_r[c][s]   <= '{default: '0};
+          peak_clear_r[c][s] <= '{default: '0};
+        end
+        for (int k = 0; k < NUM_CARRIERS; k++) begin
+          sat_event_r[c][k] <= '{default: '0};
+          sat_inc_r[c][k]   <= '{default: '0};
+          sat_clear_r[c][k] <= '{default: '0};
+        end
       end
     end else begin
       for (int c = 0; c < NUM_CHAINS; c++) begin
@@ -268,11 +312,21 @@ module crb_stats
           peak_event_r[c][s][PEAK_DET]   <= i_peak_det[c][s];
           peak_event_r[c][s][PEAK_ALLOC] <= i_peak_det[c][s] - i_peak_drop[c][s];
           peak_event_r[c][s][PEAK_DROP]  <= i_peak_drop[c][s];
+          peak_inc_r[c][s]               <= peak_event_r[c][s];
+          for (int n = 0; n < NUM_PEAK_COUNTERS; n++) begin
+            peak_clear_r[c][s][n] <= counter_clear && (kind == STATS_PEAK_COUNT) && (32'(chain) == c)
+                                     && (32'(unit) == s) && (32'(sub) == n);
+          end
         end
         for (int k = 0; k < NUM_CARRIERS; k++) begin
           sat_event_r[c][k][SAT_GAIN]     <= i_duc_sat[c][k].gain;
           sat_event_r[c][k][SAT_HALFBAND] <= i_duc_sat[c][k].halfband;
           sat_event_r[c][k][SAT_INTERP]   <= i_duc_sat[c][k].interp;
+          sat_inc_r[c][k]                 <= sat_event_r[c][k];
+          for (int n = 0; n < NUM_SAT_COUNTERS; n++) begin
+            sat_clear_r[c][k][n] <= counter_clear && (kind == STATS_SAT_COUNT) && (32'(chain) == c)
+                                    && (32'(unit) == k) && (32'(sub) == n);
+          end
         end
       end
     end
@@ -285,11 +339,10 @@ module crb_stats
         crb_sat_counter #(
             .COUNT_W(COUNT_W)
         ) u_counter (
-            .i_clk(i_clk),
+            .i_clk  (i_clk),
             .i_rst_n(i_rst_n),
-            .i_clear(counter_clear && (kind == STATS_PEAK_COUNT) && (32'(chain) == c)
-                     && (32'(unit) == s) && (32'(sub) == n)),
-            .i_inc(peak_event_r[c][s][n]),
+            .i_clear(peak_clear_r[c][s][n]),
+            .i_inc  (peak_inc_r[c][s][n]),
             .o_count(peak_count[c][s][n])
         );
       end
@@ -300,11 +353,10 @@ module crb_stats
         crb_sat_counter #(
             .COUNT_W(COUNT_W)
         ) u_counter (
-            .i_clk(i_clk),
+            .i_clk  (i_clk),
             .i_rst_n(i_rst_n),
-            .i_clear(counter_clear && (kind == STATS_SAT_COUNT) && (32'(chain) == c)
-                     && (32'(unit) == k) && (32'(sub) == n)),
-            .i_inc(sat_event_r[c][k][n]),
+            .i_clear(sat_clear_r[c][k][n]),
+            .i_inc  (sat_inc_r[c][k][n]),
             .o_count(sat_count[c][k][n])
         );
       end
