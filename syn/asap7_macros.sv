@@ -1,4 +1,5 @@
-// port declarations of the ASAP7 memory macros, replaced by their Liberty views in synthesis
+// port declarations of the ASAP7 memory macros and of the hold buffer cell at their pins, replaced by
+// their Liberty views in synthesis
 module fakeram7_256x32 (
     input  logic        clk,
     input  logic        ce_in,
@@ -59,5 +60,11 @@ module fakeregfile_128x64 (
     input  logic [ 6:0] waddr_in,
     input  logic [63:0] wdata_in,
     input  logic [63:0] wmask_in
+);
+endmodule
+
+module HB4xp67_ASAP7_75t_R (
+    input  logic A,
+    output logic Y
 );
 endmodule

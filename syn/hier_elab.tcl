@@ -10,6 +10,8 @@ lappend slang_args {*}$::env(VERILOG_FILES)
 foreach lib $::env(ADDITIONAL_LIBS) {
   lappend slang_args --blackboxed-module [file rootname [file tail $lib]]
 }
+# the hold buffer cell that the RAM wrappers place at the macro pins, declared in asap7_macros.sv
+lappend slang_args --blackboxed-module HB4xp67_ASAP7_75t_R
 
 read_slang {*}$slang_args
 hierarchy -check -top $::env(HIER_TOP)

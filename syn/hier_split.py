@@ -184,7 +184,10 @@ def main():
 
     count(digest[top], 1)
 
-    macros = sorted(name[1:] for name, module in modules.items() if module.blackbox)
+    # standard cells that the RTL instantiates are black boxes too, but no macros
+    macros = sorted(
+        name[1:] for name, module in modules.items() if module.blackbox and not name.endswith("_ASAP7_75t_R")
+    )
     forced = set(args.unit)
     units = {digest[top]}
     for key, name in representative.items():
