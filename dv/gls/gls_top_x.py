@@ -306,8 +306,9 @@ def main():
         raise RuntimeError(f"no ASAP7 cell models in {cell_dir}, FLOW_HOME is not set")
     models = sorted(os.path.join(cell_dir, name) for name in os.listdir(cell_dir) if "RVT" in name and name.endswith(".v"))
     models.append(os.path.join(cell_dir, "empty.v"))
-    macro_models = sorted(os.path.join(os.path.abspath(args.macros), name)
-                          for name in os.listdir(args.macros) if name.endswith(".sv"))
+    # the platform's models above define the standard cells, so the hold buffer model is left out
+    macro_models = sorted(os.path.join(os.path.abspath(args.macros), name) for name in os.listdir(args.macros)
+                          if name.endswith(".sv") and not name.endswith("_ASAP7_75t_R.sv"))
 
     for run_name, stubbed in runs:
         run_work = os.path.join(work, run_name)

@@ -15,6 +15,8 @@ GLS_TOP_PARAMS = NUM_CHAINS $(word 1,$(TB_REDUCED)) NUM_CARRIERS $(word 2,$(TB_R
 
 # cell functions from the Liberty files synthesis maps to (RVT, WC)
 GLS_TOP_LIBS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_2*.lib*))
+# cells.v defines the hold buffer cell as well, so its model is left out
+GLS_TOP_MACRO_MODELS = $(filter-out %_ASAP7_75t_R.sv,$(MACRO_MODELS))
 
 GLS_TOP_WARNINGS = -Wno-fatal -Wno-lint -Wno-style -Werror-WIDTHEXPAND -Werror-WIDTHTRUNC -Werror-PINMISSING
 GLS_TOP_OPT = OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1
@@ -62,7 +64,7 @@ $(GLS_TOP_DIR)/blocks.dep: $(GLS_TOP_DIR)/netlists.md5 dv/gls/top_blocks.py
 
 gls-top-blocks: $(GLS_TOP_DIR)/blocks.dep $(GLS_TOP_DIR)/cells.v
 	$(MAKE) -f dv/gls/blocks.mk -j$(GLS_TOP_BLOCK_RUNS) GLS_TOP_DIR=$(abspath $(GLS_TOP_DIR)) GLS_VERILATOR=$(TB_VERILATOR) \
-	  GLS_VFLAGS='$(GLS_TOP_BLOCK_VFLAGS)' GLS_OPT='$(GLS_TOP_OPT)' GLS_MACRO_MODELS="$(abspath $(MACRO_MODELS))"
+	  GLS_VFLAGS='$(GLS_TOP_BLOCK_VFLAGS)' GLS_OPT='$(GLS_TOP_OPT)' GLS_MACRO_MODELS="$(abspath $(GLS_TOP_MACRO_MODELS))"
 
 $(GLS_TOP_DIR)/blocks.stamp: gls-top-blocks
 	if [ ! -e $@ ] || [ -n "$$(find $(GLS_TOP_DIR)/blocks -maxdepth 1 -name '*.done' -newer $@)" ]; then touch $@; fi
@@ -71,6 +73,6 @@ $(GLS_TOP_DIR)/obj/Vtb: $(GLS_TOP_DIR)/blocks.stamp dv/gls/crb_gls_top.sv $(TB_S
 	mkdir -p $(@D)
 	/usr/bin/time -v -o $(GLS_TOP_DIR)/build_time.txt $(TB_VERILATOR) $(GLS_TOP_VFLAGS) -Mdir $(@D) \
 	  $(call tb_params,$(word 1,$(TB_REDUCED)),$(word 2,$(TB_REDUCED)),$(word 3,$(TB_REDUCED)),$(word 4,$(TB_REDUCED)),$(word 5,$(TB_REDUCED))) \
-	  rtl/pkg/crb_pkg.sv dv/gls/crb_gls_top.sv $(GLS_TOP_DIR)/cells.v $(MACRO_MODELS) $$(cat $(GLS_TOP_DIR)/top_wrappers.txt) \
+	  rtl/pkg/crb_pkg.sv dv/gls/crb_gls_top.sv $(GLS_TOP_DIR)/cells.v $(GLS_TOP_MACRO_MODELS) $$(cat $(GLS_TOP_DIR)/top_wrappers.txt) \
 	  -y $(GLS_TOP_DIR)/netlist $(TB_SOURCES) $$(cat $(GLS_TOP_DIR)/libraries.txt) \
 	  > $(GLS_TOP_DIR)/build.log 2>&1 || (tail -40 $(GLS_TOP_DIR)/build.log; exit 1)
