@@ -3,6 +3,7 @@ pkg/crb_adapt_pkg.sv
 pkg/crb_rsqrt_seed_pkg.sv
 common/crb_ram_1rw_array.sv
 common/crb_ram_1r1w_array.sv
+common/crb_ram_hold_buf.sv
 common/crb_ram_1rw_grid.sv
 common/crb_ram_1r1w_grid.sv
 common/crb_ram_1rw.sv

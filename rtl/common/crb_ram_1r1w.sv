@@ -15,16 +15,32 @@ module crb_ram_1r1w #(
 
 `ifdef CRB_ASAP7_MACROS
   if (WORDS == 128 && WIDTH == 64) begin : g_macro
+    logic              re_held;
+    logic [ADDR_W-1:0] raddr_held;
+    logic              we_held;
+    logic [ADDR_W-1:0] waddr_held;
+    logic [ WIDTH-1:0] wdata_held;
+    logic [ WIDTH-1:0] wmask_held;
+
+    // Every input pin but the clocks gets a hold buffer, because the macro's hold time is longer
+    // than the clock-to-output delay of a flip-flop at the fast corner.
+    crb_ram_hold_buf #(
+        .WIDTH(2 + 2 * ADDR_W + 2 * WIDTH)
+    ) u_hold (
+        .i_data({i_re, i_raddr, i_we, i_waddr, i_wdata, i_wmask}),
+        .o_data({re_held, raddr_held, we_held, waddr_held, wdata_held, wmask_held})
+    );
+
     fakeregfile_128x64 u_macro (
         .rclk     (i_clk),
-        .ren_in   (i_re),
-        .raddr_in (i_raddr),
+        .ren_in   (re_held),
+        .raddr_in (raddr_held),
         .rdata_out(o_rdata),
         .wclk     (i_clk),
-        .wen_in   (i_we),
-        .waddr_in (i_waddr),
-        .wdata_in (i_wdata),
-        .wmask_in (i_wmask)
+        .wen_in   (we_held),
+        .waddr_in (waddr_held),
+        .wdata_in (wdata_held),
+        .wmask_in (wmask_held)
     );
   end else if (WORDS * WIDTH <= 4096) begin : g_flops
     crb_ram_1r1w_array #(

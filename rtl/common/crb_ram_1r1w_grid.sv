@@ -20,6 +20,8 @@ module crb_ram_1r1w_grid #(
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int PADDED_W = COLUMNS * MACRO_WIDTH;
+  localparam int MACRO_PINS = 2 + 2 * MACRO_ADDR_W + 2 * MACRO_WIDTH;
+  localparam int PINS_W = ROWS * COLUMNS * MACRO_PINS;
 
   logic [MACRO_ADDR_W+ROW_W-1:0] raddr_wide;
   logic [MACRO_ADDR_W+ROW_W-1:0] waddr_wide;
@@ -30,6 +32,8 @@ module crb_ram_1r1w_grid #(
   logic [          PADDED_W-1:0] wmask_padded;
   logic [          PADDED_W-1:0] rdata_row    [ROWS];
   logic [          PADDED_W-1:0] rdata_padded;
+  logic [            PINS_W-1:0] macro_pins;
+  logic [            PINS_W-1:0] macro_pins_held;
   logic                          unused_bits;
 
   always_comb begin
@@ -58,6 +62,16 @@ module crb_ram_1r1w_grid #(
     end
   end
 
+  // Every input pin but the clocks gets a hold buffer of its own, because the macros' hold time is
+  // longer than the clock-to-output delay of a flip-flop at the fast corner. One instance serves every
+  // macro, so that the synthesis split does not make the buffers a unit of their own.
+  crb_ram_hold_buf #(
+      .WIDTH(PINS_W)
+  ) u_hold (
+      .i_data(macro_pins),
+      .o_data(macro_pins_held)
+  );
+
   for (genvar r = 0; r < ROWS; r++) begin : g_rows
     logic row_re;
     logic row_we;
@@ -66,16 +80,35 @@ module crb_ram_1r1w_grid #(
     assign row_we = i_we && (32'(write_row) == r);
 
     for (genvar c = 0; c < COLUMNS; c++) begin : g_columns
+      localparam int BASE = (r * COLUMNS + c) * MACRO_PINS;
+
+      logic                    re_held;
+      logic [MACRO_ADDR_W-1:0] raddr_held;
+      logic                    we_held;
+      logic [MACRO_ADDR_W-1:0] waddr_held;
+      logic [ MACRO_WIDTH-1:0] wdata_held;
+      logic [ MACRO_WIDTH-1:0] wmask_held;
+
+      assign macro_pins[BASE+:MACRO_PINS] = {
+        row_re,
+        raddr_wide[MACRO_ADDR_W-1:0],
+        row_we,
+        waddr_wide[MACRO_ADDR_W-1:0],
+        wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH],
+        wmask_padded[c*MACRO_WIDTH+:MACRO_WIDTH]
+      };
+      assign {re_held, raddr_held, we_held, waddr_held, wdata_held, wmask_held} = macro_pins_held[BASE+:MACRO_PINS];
+
       fakeregfile_128x64 u_macro (
           .rclk     (i_clk),
-          .ren_in   (row_re),
-          .raddr_in (raddr_wide[MACRO_ADDR_W-1:0]),
+          .ren_in   (re_held),
+          .raddr_in (raddr_held),
           .rdata_out(rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH]),
           .wclk     (i_clk),
-          .wen_in   (row_we),
-          .waddr_in (waddr_wide[MACRO_ADDR_W-1:0]),
-          .wdata_in (wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]),
-          .wmask_in (wmask_padded[c*MACRO_WIDTH+:MACRO_WIDTH])
+          .wen_in   (we_held),
+          .waddr_in (waddr_held),
+          .wdata_in (wdata_held),
+          .wmask_in (wmask_held)
       );
     end
   end

@@ -13,12 +13,26 @@ module crb_ram_1rw #(
 
 `ifdef CRB_ASAP7_MACROS
   if (WORDS == 256 && WIDTH == 32) begin : g_macro
+    logic              en_held;
+    logic              we_held;
+    logic [ADDR_W-1:0] addr_held;
+    logic [ WIDTH-1:0] wdata_held;
+
+    // Every input pin but the clock gets a hold buffer, because the macro's hold time is longer
+    // than the clock-to-output delay of a flip-flop at the fast corner.
+    crb_ram_hold_buf #(
+        .WIDTH(2 + ADDR_W + WIDTH)
+    ) u_hold (
+        .i_data({i_en, i_we, i_addr, i_wdata}),
+        .o_data({en_held, we_held, addr_held, wdata_held})
+    );
+
     fakeram7_256x32 u_macro (
         .clk    (i_clk),
-        .ce_in  (i_en),
-        .we_in  (i_we),
-        .addr_in(i_addr),
-        .wd_in  (i_wdata),
+        .ce_in  (en_held),
+        .we_in  (we_held),
+        .addr_in(addr_held),
+        .wd_in  (wdata_held),
         .rd_out (o_rdata)
     );
   end else if (WORDS * WIDTH <= 4096) begin : g_flops

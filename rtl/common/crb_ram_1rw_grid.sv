@@ -56,6 +56,8 @@ module crb_ram_1rw_grid #(
   localparam int COLUMNS = (WIDTH + MACRO_WIDTH - 1) / MACRO_WIDTH;
   localparam int ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int PADDED_W = COLUMNS * MACRO_WIDTH;
+  localparam int MACRO_PINS = 2 + MACRO_ADDR_W + MACRO_WIDTH;
+  localparam int PINS_W = ROWS * COLUMNS * MACRO_PINS;
 
   logic [MACRO_ADDR_W+ROW_W-1:0] addr_wide;
   logic [      MACRO_ADDR_W-1:0] macro_addr;
@@ -64,6 +66,8 @@ module crb_ram_1rw_grid #(
   logic [          PADDED_W-1:0] wdata_padded;
   logic [          PADDED_W-1:0] rdata_row    [ROWS];
   logic [          PADDED_W-1:0] rdata_padded;
+  logic [            PINS_W-1:0] macro_pins;
+  logic [            PINS_W-1:0] macro_pins_held;
   logic                          unused_bits;
 
   always_comb begin
@@ -88,61 +92,77 @@ module crb_ram_1rw_grid #(
     end
   end
 
+  // Every input pin but the clocks gets a hold buffer of its own, because the macros' hold time is
+  // longer than the clock-to-output delay of a flip-flop at the fast corner. One instance serves every
+  // macro, so that the synthesis split does not make the buffers a unit of their own.
+  crb_ram_hold_buf #(
+      .WIDTH(PINS_W)
+  ) u_hold (
+      .i_data(macro_pins),
+      .o_data(macro_pins_held)
+  );
+
   for (genvar r = 0; r < ROWS; r++) begin : g_rows
     logic row_en;
 
     assign row_en = i_en && (32'(row) == r);
 
     for (genvar c = 0; c < COLUMNS; c++) begin : g_columns
-      logic [MACRO_WIDTH-1:0] wd;
-      logic [MACRO_WIDTH-1:0] rd;
+      localparam int BASE = (r * COLUMNS + c) * MACRO_PINS;
 
-      assign wd = wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH];
+      logic                    en_held;
+      logic                    we_held;
+      logic [MACRO_ADDR_W-1:0] addr_held;
+      logic [ MACRO_WIDTH-1:0] wd_held;
+      logic [ MACRO_WIDTH-1:0] rd;
+
+      assign macro_pins[BASE+:MACRO_PINS] = {row_en, i_we, macro_addr, wdata_padded[c*MACRO_WIDTH+:MACRO_WIDTH]};
+      assign {en_held, we_held, addr_held, wd_held} = macro_pins_held[BASE+:MACRO_PINS];
       assign rdata_row[r][c*MACRO_WIDTH+:MACRO_WIDTH] = rd;
 
       if (MACRO == MACRO_2048X39) begin : g_2048x39
         fakeram7_2048x39 u_macro (
             .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wd),
+            .ce_in  (en_held),
+            .we_in  (we_held),
+            .addr_in(addr_held),
+            .wd_in  (wd_held),
             .rd_out (rd)
         );
       end else if (MACRO == MACRO_256X256) begin : g_256x256
         fakeram7_256x256 u_macro (
             .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wd),
+            .ce_in  (en_held),
+            .we_in  (we_held),
+            .addr_in(addr_held),
+            .wd_in  (wd_held),
             .rd_out (rd)
         );
       end else if (MACRO == MACRO_256X32) begin : g_256x32
         fakeram7_256x32 u_macro (
             .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wd),
+            .ce_in  (en_held),
+            .we_in  (we_held),
+            .addr_in(addr_held),
+            .wd_in  (wd_held),
             .rd_out (rd)
         );
       end else if (MACRO == MACRO_128X64) begin : g_128x64
         fakeram7_128x64 u_macro (
             .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wd),
+            .ce_in  (en_held),
+            .we_in  (we_held),
+            .addr_in(addr_held),
+            .wd_in  (wd_held),
             .rd_out (rd)
         );
       end else begin : g_64x256
         fakeram7_64x256 u_macro (
             .clk    (i_clk),
-            .ce_in  (row_en),
-            .we_in  (i_we),
-            .addr_in(macro_addr),
-            .wd_in  (wd),
+            .ce_in  (en_held),
+            .we_in  (we_held),
+            .addr_in(addr_held),
+            .wd_in  (wd_held),
             .rd_out (rd)
         );
       end

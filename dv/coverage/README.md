@@ -49,7 +49,7 @@ A missing data folder, result file, report section or table fails the run.
 
 ## Exclusions
 
-`dv/coverage/exclusions.txt` lists one exclusion a line: a file or pattern under `rtl/`, the lines, and the reason. The lines are `N-M` (points whose decision or block starts in that range), `all` (a file that no build elaborates) or `synthesis-off` (every region between `` `ifndef SYNTHESIS `` and its `` `endif ``). Exclusions apply to lines and branches only, never to cover points. A line range must lie inside its file and remove at least one point, or the run fails. Ranges must be moved with their code, because a range that still removes some point after its code has moved is not detected.
+`dv/coverage/exclusions.txt` lists one exclusion a line: a file or pattern under `rtl/`, the lines, and the reason. The lines are `N-M` (points whose decision or block starts in that range), `all` (a file that no build elaborates, or one with no procedural code and so no point) or `synthesis-off` (every region between `` `ifndef SYNTHESIS `` and its `` `endif ``). Exclusions apply to lines and branches only, never to cover points. A line range must lie inside its file and remove at least one point, or the run fails. Ranges must be moved with their code, because a range that still removes some point after its code has moved is not detected.
 
 The lines between `` `ifdef CRB_ASAP7_MACROS `` and `` `else `` in the RAM wrappers are never compiled in simulation, so they hold no point and are not listed. Only the grid modules that they instantiate are listed, as whole files.
 
