@@ -165,7 +165,7 @@ synth:
 equiv:
 	$(MAKE) -C syn equiv BUILD=$(abspath $(BUILD))/syn
 
-# layout of single units, outside CI
+# layout of every unit, whole or with its child units as blocks, outside CI
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(abspath $(BUILD))/syn
 

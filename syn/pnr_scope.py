@@ -1,6 +1,6 @@
 #!/usr/bin/env python3
-"""Standard cells of every unit with the units below it, from the synthesis statistics, the units that make pnr
-lays out, and the core area of each."""
+"""Standard cells of every unit with the units below it, from the synthesis statistics, the layout runs of make pnr
+with the units each covers, and the core area of each run."""
 
 import argparse
 import json
@@ -68,8 +68,9 @@ def shelves_fit(side, blocks):
 
 
 def core_side(area, kinds, pins, sizes, args):
-    """Side of the square core: cells and port buffers at the target utilization beside the macros with their halos
-    and channel, at least the packed macros, and at least the perimeter that the pins need."""
+    """Side of the square core: cells and port buffers at the target utilization beside the macros and child blocks
+    with their halos and channel, at least the packed macros and blocks, and at least the perimeter that the pins
+    need."""
     margin = 2 * args.macro_halo + args.macro_channel
     blocks = [(sizes[kind][0] + margin, sizes[kind][1] + margin) for kind, count in kinds.items() for _ in range(count)]
     need = (area + pins * args.port_buffer_area) / (args.utilization / 100) + sum(width * height for width, height in blocks)
@@ -80,23 +81,24 @@ def core_side(area, kinds, pins, sizes, args):
     return side
 
 
-def main():
-    parser = argparse.ArgumentParser()
-    parser.add_argument("--hier", required=True)
-    parser.add_argument("--build", required=True)
-    parser.add_argument("--max-cells", type=int, required=True)
-    parser.add_argument("--cut", nargs="*", default=[], help="parent:child, child instances removed from the parent's layout")
-    parser.add_argument("--out", required=True, help="scope.json, scope.mk and floorplan/<unit>.mk are written here")
-    parser.add_argument("--lef-dir", required=True, help="LEF views of the macros")
-    parser.add_argument("--utilization", type=float, required=True, help="standard cell area over core area, in percent")
-    parser.add_argument("--macro-halo", type=float, required=True, help="halo on each side of a macro, in um")
-    parser.add_argument("--macro-channel", type=float, required=True, help="channel added to each macro and its halo, in um")
-    parser.add_argument("--pin-pitch", type=float, required=True, help="distance of two pins on the core edge, in um")
-    parser.add_argument("--pin-room", type=float, required=True, help="perimeter over the pins' own length")
-    parser.add_argument("--port-buffer-area", type=float, required=True, help="area of the buffer the flow puts on each port bit, in um2")
-    parser.add_argument("--core-margin", type=float, required=True, help="space from core to die edge, in um")
-    args = parser.parse_args()
+def write_if_changed(path, text):
+    """Replaced only when changed, so that make does not start over."""
+    if os.path.exists(path):
+        with open(path) as handle:
+            if handle.read() == text:
+                return
+    with open(path + ".tmp", "w") as handle:
+        handle.write(text)
+    os.replace(path + ".tmp", path)
 
+
+def floorplan_text(side, margin):
+    low, high = margin, margin + side
+    return (f"export CORE_AREA = {low:g} {low:g} {high:.2f} {high:.2f}\n"
+            f"export DIE_AREA = 0 0 {high + low:.2f} {high + low:.2f}\n")
+
+
+def plan(args):
     with open(os.path.join(args.hier, "units.json")) as handle:
         manifest = json.load(handle)
     with open(os.path.join(args.hier, "units.mk")) as handle:
@@ -113,120 +115,167 @@ def main():
 
     totals = {}
 
-    def total(unit, removed=()):
-        """Cells, cell area and macros of each kind with every unit below, and the port bits of the layout,
-        which gains the pins of every removed instance but its clock."""
-        key = (unit, removed)
-        if key not in totals:
+    def total(unit):
+        """Cells, cell area and macros of each kind with every unit below."""
+        if unit not in totals:
             cells, area, kinds = own[unit]["cells"], own[unit]["area"], dict(own[unit]["kinds"])
-            pins = own[unit]["port_bits"]
             for child, count in own[unit]["children"].items():
-                if units[child]["definition"] in removed:
-                    pins += count * (own[child]["port_bits"] - 1)
-                    continue
-                child_cells, child_area, child_kinds, _ = total(child)
+                child_cells, child_area, child_kinds = total(child)
                 cells += count * child_cells
                 area += count * child_area
                 for kind, number in child_kinds.items():
                     kinds[kind] = kinds.get(kind, 0) + count * number
-            totals[key] = (cells, area, kinds, pins)
-        return totals[key]
+            totals[unit] = (cells, area, kinds)
+        return totals[unit]
 
-    def below(unit, removed=()):
+    def below(unit):
         result = []
         for child in sorted(own[unit]["children"]):
-            if units[child]["definition"] not in removed:
-                for name in [child] + below(child):
-                    if name not in result:
-                        result.append(name)
+            for name in [child] + below(child):
+                if name not in result:
+                    result.append(name)
         return result
 
-    # a unit of one macro and nothing else is no layout unit: its pins are placed, routed and timed
-    # inside every unit that holds it, and alone it leaves hold repair no buffer budget
-    def macro_only(unit):
-        return own[unit]["cells"] == 0 and not own[unit]["children"] and sum(own[unit]["kinds"].values()) == 1
+    # A memory wrapper (macros and no unit below) is linked into the netlist of a parent laid out unit by unit,
+    # because the flip-flop to macro paths need both ends in one layout for hold repair.
+    def wrapper(unit):
+        return bool(own[unit]["kinds"]) and not own[unit]["children"]
+
+    roots = [unit for unit in units if not any(unit in entry["children"] for entry in units.values())]
+    if len(roots) != 1:
+        sys.exit(f"pnr_scope: expected one top unit, found {' '.join(sorted(roots)) or 'none'}")
 
     sizes = {macro: macro_size(args.lef_dir, macro) for macro in macros}
+    runs = {}
 
-    def floorplan(unit, removed=()):
-        cells, area, kinds, pins = total(unit, removed)
-        side = core_side(area, kinds, pins, sizes, args)
-        macro_area = sum(count * sizes[kind][0] * sizes[kind][1] for kind, count in kinds.items())
-        return dict(cells=cells, macros=sum(kinds.values()), cell_area=round(area, 1), macro_area=round(macro_area, 1),
-                    pins=pins, core_side=round(side, 2), core_area=round(side * side, 1),
-                    utilization=round(100 * (area + macro_area) / (side * side), 1))
+    def add_run(unit):
+        if unit in runs:
+            return runs[unit]
+        cells, area, kinds = total(unit)
+        entry = dict(unit=unit, definition=units[unit]["definition"], total_cells=cells, pins=own[unit]["port_bits"])
+        if cells <= args.whole_cells:
+            entry.update(mode="whole", linked=below(unit), blocks={}, height=0, cells=cells, area=round(area, 3),
+                         kinds=kinds)
+        else:
+            linked = sorted(child for child in own[unit]["children"] if wrapper(child))
+            blocks = {child: count for child, count in sorted(own[unit]["children"].items()) if child not in linked}
+            cells, area, kinds = own[unit]["cells"], own[unit]["area"], dict(own[unit]["kinds"])
+            for child in linked:
+                count = own[unit]["children"][child]
+                child_cells, child_area, child_kinds = total(child)
+                cells += count * child_cells
+                area += count * child_area
+                for kind, number in child_kinds.items():
+                    kinds[kind] = kinds.get(kind, 0) + count * number
+            height = 1 + max((add_run(child)["height"] for child in blocks), default=-1)
+            entry.update(mode="blocks", linked=linked, blocks=blocks, height=height, cells=cells, area=round(area, 3),
+                         kinds=kinds)
+        if entry["height"] >= len(args.layers):
+            sys.exit(f"pnr_scope: {unit} is {entry['height']} levels above its whole units, more than the layers "
+                     f"{' '.join(args.layers)} allow")
+        entry["layer"] = args.layers[entry["height"]]
+        entry["covers"] = [unit] + entry["linked"]
+        entry["macros"] = sum(kinds.values())
+        if entry["mode"] == "whole":
+            side = core_side(area, kinds, entry["pins"], sizes, args)
+            macro_area = sum(count * sizes[kind][0] * sizes[kind][1] for kind, count in kinds.items())
+            entry.update(core_side=round(side, 2), core_area=round(side * side, 1),
+                         utilization=round(100 * (area + macro_area) / (side * side), 1))
+        runs[unit] = entry
+        return entry
 
-    entries = []
-    for unit, entry in units.items():
-        plan = floorplan(unit)
-        cells = plan["cells"]
-        entries.append(
-            dict(unit=unit, definition=entry["definition"], **plan,
-                 scope=cells <= args.max_cells and not macro_only(unit), macro_only=macro_only(unit),
-                 macro_kind=entry["macros"][0] if macro_only(unit) and entry.get("macros") else None,
-                 removed=[], below=below(unit))
-        )
+    add_run(roots[0])
+    covered = {name for entry in runs.values() for name in entry["covers"]}
+    abstracts = sorted({block for entry in runs.values() for block in entry["blocks"]})
+    order = sorted(runs.values(), key=lambda item: (-item["total_cells"], item["unit"]))
+    rule = {key: getattr(args, key) for key in
+            ("whole_cells", "layers", "utilization", "macro_halo", "macro_channel", "pin_pitch", "pin_room",
+             "port_buffer_area", "core_margin")}
+    scope = dict(rule, macro_sizes=sizes, runs=order,
+                 units=[dict(unit=unit, definition=units[unit]["definition"], total_cells=total(unit)[0],
+                             covered=unit in covered, run=unit in runs)
+                        for unit in sorted(units, key=lambda name: (-total(name)[0], name))])
+    os.makedirs(os.path.join(args.out, "runs"), exist_ok=True)
+    write_if_changed(os.path.join(args.out, "scope.json"), json.dumps(scope, indent=1) + "\n")
 
-    # units laid out above the limit without some of their children
-    for pair in args.cut:
-        parent, _, child = pair.partition(":")
-        parents = [unit for unit, entry in units.items() if entry["definition"] == parent]
-        if not parents or not any(entry["definition"] == child for entry in units.values()):
-            sys.exit(f"pnr_scope: no unit for {pair}")
-        for unit in parents:
-            removed = sorted(name for name in own[unit]["children"] if units[name]["definition"] == child)
-            if not removed:
-                sys.exit(f"pnr_scope: {unit} has no instance of {child}")
-            entry = next(item for item in entries if item["unit"] == unit)
-            if entry["scope"]:
-                continue
-            full_cells = entry["cells"]
-            entry.update(floorplan(unit, (child,)), scope=True, removed=removed, below=below(unit, (child,)),
-                         full_cells=full_cells)
+    lines = ["PNR_RUNS := " + " ".join(item["unit"] for item in order),
+             "PNR_ABSTRACTS := " + " ".join(abstracts)]
+    for item in order:
+        lines.append(f"PNR_MODE_{item['unit']} := {item['mode']}")
+        lines.append(f"PNR_LINKED_{item['unit']} := {' '.join(item['linked'])}")
+        lines.append(f"PNR_BLOCKS_{item['unit']} := {' '.join(item['blocks'])}")
+    write_if_changed(os.path.join(args.out, "scope.mk"), "\n".join(lines) + "\n")
 
-    # the units in scope that lay out each macro-only unit
-    for entry in entries:
-        if entry["macro_only"]:
-            entry["held_by"] = sorted(item["unit"] for item in entries if item["scope"] and entry["unit"] in item["below"])
+    # settings of each run, read by pnr_config.mk
+    for item in order:
+        text = f"export MAX_ROUTING_LAYER = {item['layer']}\nexport PNR_BLOCKS = {' '.join(item['blocks'])}\n"
+        if item["mode"] == "whole":
+            text += floorplan_text(item["core_side"], args.core_margin)
+        else:
+            text += "include $(PNR_LAYOUTS)/$(DESIGN_NAME)/floorplan.mk\n"
+        write_if_changed(os.path.join(args.out, "runs", item["unit"] + ".mk"), text)
 
-    # largest first, so that no long run is left at the tail
-    entries.sort(key=lambda item: (-item["cells"], item["unit"]))
-    with open(os.path.join(args.out, "scope.json.tmp"), "w") as handle:
-        json.dump(dict(max_cells=args.max_cells, utilization=args.utilization, macro_halo=args.macro_halo,
-                       macro_channel=args.macro_channel, pin_pitch=args.pin_pitch, pin_room=args.pin_room,
-                       port_buffer_area=args.port_buffer_area,
-                       units=entries), handle, indent=1)
+
+def parent_floorplan(args):
+    """Core of a run with child blocks, from the abstracts that the blocks' own runs wrote."""
+    with open(args.scope) as handle:
+        scope = json.load(handle)
+    entry = next((item for item in scope["runs"] if item["unit"] == args.parent), None)
+    if entry is None or entry["mode"] != "blocks":
+        sys.exit(f"pnr_scope: {args.parent} is no run with child blocks")
+    rule = argparse.Namespace(**{key: scope[key] for key in
+                                 ("utilization", "macro_halo", "macro_channel", "pin_pitch", "pin_room",
+                                  "port_buffer_area", "core_margin")})
+    sizes = {kind: tuple(size) for kind, size in scope["macro_sizes"].items()}
+    kinds = dict(entry["kinds"])
+    for block, count in entry["blocks"].items():
+        lef = os.path.join(args.layouts, block, "results/asap7", block, "base", block + ".lef")
+        sizes[block] = macro_size(os.path.dirname(lef), block)
+        kinds[block] = count
+    side = core_side(entry["area"], kinds, entry["pins"], sizes, rule)
+    block_area = sum(count * sizes[kind][0] * sizes[kind][1] for kind, count in kinds.items())
+    plan = dict(unit=args.parent, cells=entry["cells"], macros=entry["macros"], blocks=entry["blocks"],
+                block_sizes={block: sizes[block] for block in entry["blocks"]}, cell_area=entry["area"],
+                pins=entry["pins"], core_side=round(side, 2), core_area=round(side * side, 1),
+                utilization=round(100 * (entry["area"] + block_area) / (side * side), 1))
+    out = os.path.join(args.layouts, args.parent)
+    with open(os.path.join(out, "floorplan.json"), "w") as handle:
+        json.dump(plan, handle, indent=1)
         handle.write("\n")
-    lines = ["PNR_SCOPE := " + " ".join(item["unit"] for item in entries if item["scope"])]
-    for item in entries:
-        if item["scope"]:
-            lines.append(f"PNR_REMOVE_{item['unit']} := {' '.join(item['removed'])}")
-    with open(os.path.join(args.out, "scope.mk.tmp"), "w") as handle:
-        handle.write("\n".join(lines) + "\n")
+    with open(os.path.join(out, "floorplan.mk"), "w") as handle:
+        handle.write(floorplan_text(side, rule.core_margin))
 
-    # die and core of each unit in scope, read by pnr_config.mk
-    os.makedirs(os.path.join(args.out, "floorplan"), exist_ok=True)
-    names = ["scope.json", "scope.mk"]
-    for item in entries:
-        if item["scope"]:
-            low, high = args.core_margin, args.core_margin + item["core_side"]
-            name = os.path.join("floorplan", item["unit"] + ".mk")
-            with open(os.path.join(args.out, name + ".tmp"), "w") as handle:
-                handle.write(f"export CORE_AREA = {low:g} {low:g} {high:.2f} {high:.2f}\n")
-                handle.write(f"export DIE_AREA = 0 0 {high + low:.2f} {high + low:.2f}\n")
-            names.append(name)
 
-    # replaced only when changed, so that make does not start over
-    for name in names:
-        path = os.path.join(args.out, name)
-        with open(path + ".tmp") as handle:
-            text = handle.read()
-        if os.path.exists(path):
-            with open(path) as handle:
-                if handle.read() == text:
-                    os.remove(path + ".tmp")
-                    continue
-        os.replace(path + ".tmp", path)
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--parent", help="write the floorplan of this run from its blocks' abstracts")
+    parser.add_argument("--scope", help="scope.json, with --parent")
+    parser.add_argument("--layouts", help="folder of the layout runs, with --parent")
+    parser.add_argument("--hier")
+    parser.add_argument("--build")
+    parser.add_argument("--whole-cells", type=int, help="largest unit laid out whole, in cells with the units below")
+    parser.add_argument("--layers", nargs="+", help="top routing layer of a run by its height above the whole runs")
+    parser.add_argument("--out", help="scope.json, scope.mk and runs/<unit>.mk are written here")
+    parser.add_argument("--lef-dir", help="LEF views of the macros")
+    parser.add_argument("--utilization", type=float, help="standard cell area over core area, in percent")
+    parser.add_argument("--macro-halo", type=float, help="halo on each side of a macro or block, in um")
+    parser.add_argument("--macro-channel", type=float, help="channel added to each macro or block and its halo, in um")
+    parser.add_argument("--pin-pitch", type=float, help="distance of two pins on the core edge, in um")
+    parser.add_argument("--pin-room", type=float, help="perimeter over the pins' own length")
+    parser.add_argument("--port-buffer-area", type=float, help="area of the buffer the flow puts on each port bit, in um2")
+    parser.add_argument("--core-margin", type=float, help="space from core to die edge, in um")
+    args = parser.parse_args()
+    if args.parent:
+        if not args.scope or not args.layouts:
+            parser.error("--parent needs --scope and --layouts")
+        parent_floorplan(args)
+        return
+    needed = ["hier", "build", "whole_cells", "layers", "out", "lef_dir", "utilization", "macro_halo", "macro_channel",
+              "pin_pitch", "pin_room", "port_buffer_area", "core_margin"]
+    absent = [name for name in needed if getattr(args, name) is None]
+    if absent:
+        parser.error("missing " + " ".join("--" + name.replace("_", "-") for name in absent))
+    plan(args)
 
 
 if __name__ == "__main__":

@@ -15,7 +15,6 @@ STAGES = [
 ]
 SLACKS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC"]
 MACRO_HOLD = ["register_macro_hold_WC", "register_macro_hold_BC", "macro_hold_WC", "macro_hold_BC"]
-ABOVE = "not laid out on this machine, above the layout limit of {limit} cells (memory and run time)"
 
 
 def read_keys(path):
@@ -50,12 +49,18 @@ def drc_count(unit_dir, unit):
     return None if count is None else int(count)
 
 
-def unit_row(build, unit):
+def run_row(build, entry, abstract):
+    unit = entry["unit"]
     unit_dir = build / unit
     status_file = unit_dir / "status.txt"
     if not status_file.exists():
-        return [unit] + ["-"] * 10 + ["not laid out"], ["not laid out (no completed flow run)"], None
+        return ([unit, entry["mode"], entry["layer"]] + ["-"] * 10 + ["not laid out"],
+                ["not laid out (no completed flow run)"], None)
     status = read_keys(status_file)
+    if status.get("flow") == "blocked":
+        missing = status_file.read_text().split("missing", 1)[-1].split()
+        return ([unit, entry["mode"], entry["layer"]] + ["-"] * 10 + ["not started"],
+                [f"not started, no abstract of its child blocks ({' '.join(missing) or '?'})"], None)
     results = unit_dir / "results" / "asap7" / unit / "base"
     reached = "none"
     for name, stage in STAGES:
@@ -69,6 +74,11 @@ def unit_row(build, unit):
         failures.append(f"stopped after {ran} min (limit {status.get('limit', '?')} s), last stage completed: {reached}")
     elif flow_status != "0":
         failures.append(f"flow exited with {flow_status}, last stage completed: {reached}")
+    if abstract:
+        views = [unit + ".lef", unit + "_WC.lib", unit + "_BC.lib"]
+        absent = [view for view in views if not (results / view).exists()]
+        if absent:
+            failures.append(f"abstract missing ({' '.join(absent)})")
 
     report_file = unit_dir / "pnr.rpt"
     report = read_keys(report_file) if report_file.exists() else {}
@@ -81,13 +91,22 @@ def unit_row(build, unit):
     elif drc:
         failures.append(f"{drc} router DRC violations")
     unrouted = report.get("unrouted")
-    if unrouted not in (None, "0"):
+    if report and unrouted is None:
+        failures.append("unrouted net count missing from the report")
+    elif unrouted not in (None, "0"):
         failures.append(f"{unrouted} unrouted nets")
     for key in SLACKS:
         value = report.get(key)
         if value is None:
+            if report:
+                failures.append(f"{key.replace('_', ' ')} slack missing from the report")
             continue
-        if float(value) <= 0:
+        try:
+            number = float(value)
+        except ValueError:
+            failures.append(f"{key.replace('_', ' ')} slack unreadable ({value})")
+            continue
+        if not number > 0:
             failures.append(f"{key.replace('_', ' ')} slack {value} ps")
 
     def get(key):
@@ -95,8 +114,8 @@ def unit_row(build, unit):
 
     routed = "-" if unrouted is None else ("yes" if unrouted == "0" else "no")
     minutes = "-" if seconds is None else f"{seconds / 60:.1f}"
-    row = [unit, get("cells"), get("macros"), get("core_area"), get("utilization"), routed,
-           "-" if drc is None else str(drc)] + [get(key) for key in SLACKS] + [minutes]
+    row = [unit, entry["mode"], entry["layer"], get("cells"), get("macros"), get("core_area"), get("utilization"),
+           routed, "-" if drc is None else str(drc)] + [get(key) for key in SLACKS] + [minutes]
     # a stopped run's children are not waited for, so their memory is not counted
     if memory is not None and flow_status == "0":
         row[-1] += f" ({memory} MB)"
@@ -121,49 +140,50 @@ def main():
         print(f"FAIL no layout scope ({args.scope}), run make pnr")
         return 0
     scope = json.loads(args.scope.read_text())
-    limit = scope["max_cells"]
-    units = [entry for entry in scope["units"] if entry["scope"]]
-    above = [entry for entry in scope["units"] if not entry["scope"] and not entry.get("macro_only")]
-    macro_only = [entry for entry in scope["units"] if entry.get("macro_only")]
+    runs = scope["runs"]
+    abstracts = {block for entry in runs for block in entry["blocks"]}
 
-    header = ["unit", "cells", "macros", "core um2", "util %", "routed", "DRC",
+    header = ["run", "layout", "top", "cells", "macros", "core um2", "util %", "routed", "DRC",
               "setup WC", "hold WC", "setup BC", "hold BC", "min (peak MB)"]
     rows = []
+    cover_rows = []
     failed = []
-    notes = []
     macro_rows = []
-    passed = 0
-    for entry in units:
-        row, failures, macro_hold = unit_row(args.build, entry["unit"])
+    passed = set()
+    for entry in runs:
+        row, failures, macro_hold = run_row(args.build, entry, entry["unit"] in abstracts)
         rows.append(row)
         failed += [f"FAIL {entry['unit']}: {failure}" for failure in failures]
-        passed += not failures
-        if entry["removed"]:
-            notes.append(f"{entry['unit']}: {entry['full_cells']} cells with the units below it, laid out without "
-                         f"{', '.join(entry['removed'])}, whose pins are ports of the layout")
+        if not failures:
+            passed.add(entry["unit"])
+        blocks = ", ".join(f"{count} x {block}" for block, count in entry["blocks"].items())
+        cover_rows.append([entry["unit"], entry["total_cells"], ", ".join(entry["covers"]), blocks or "-"])
         if macro_hold:
             macro_rows.append([entry["unit"]] + macro_hold)
     print_table(header, rows)
-    print(f"{len(units)} units in scope (at most {limit} cells with the units below them), {passed} passed")
-    for line in notes:
-        print(line)
+    print(f"{len(runs)} layout runs (whole up to {scope['whole_cells']} cells with the units below, otherwise "
+          f"with child blocks), {len(passed)} passed")
+    print()
+    print_table(["run", "cells below", "units laid out in the run", "child blocks"], cover_rows)
+
+    covering = {}
+    for entry in runs:
+        for unit in entry["covers"]:
+            covering.setdefault(unit, []).append(entry["unit"])
+    units = [entry["unit"] for entry in scope["units"]]
+    good = [unit for unit in units if covering.get(unit) and all(run in passed for run in covering[unit])]
+    print(f"{len(units)} units in the design, {len(good)} in passing runs only")
+    for unit in units:
+        if unit not in covering:
+            failed.append(f"FAIL {unit}: no layout run covers this unit")
     if macro_rows:
         print()
         print("worst hold slack at macro input pins in ps, from registers and from any startpoint")
-        print_table(["unit", "register WC", "register BC", "any WC", "any BC"], macro_rows)
-    if macro_only:
-        print()
-        print_table(["unit of one macro", "macro", "placed, routed and timed inside"],
-                    [[entry["unit"], entry["macro_kind"] or "-", " ".join(entry["held_by"]) or "no unit in scope"]
-                     for entry in macro_only])
-    if above:
-        print()
-        print_table(["unit above the scope", "cells", "macros", "reason"],
-                    [[entry["unit"], entry["cells"], entry["macros"], ABOVE.format(limit=limit)] for entry in above])
+        print_table(["run", "register WC", "register BC", "any WC", "any BC"], macro_rows)
     for line in failed:
         print(line)
-    if not units:
-        print("FAIL no unit in scope")
+    if not runs:
+        print("FAIL no layout run")
     return 0
 
 

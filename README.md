@@ -56,7 +56,7 @@ With `-k` one failing target does not hide the others. `coverage` reads the data
 | `make coverage` | line and branch coverage of the RTL and the test plan's cover points, from the data that `make test` leaves, with the exclusions of `dv/coverage/exclusions.txt`; fails under 90 %, on missing data, or on a cover point that is neither reached nor listed as a known issue |
 | `make synth` | outside CI: bottom-up synthesis of the shipped design for ASAP7 with the OpenROAD flow scripts, every unique module mapped once, timed before placement at the slow and fast corners |
 | `make equiv` | outside CI: every unit of the tree whose elaborated text differs from the units that `make synth` last mapped is proved equivalent to them with yosys, unit by unit |
-| `make pnr` | outside CI: the OpenROAD flow on every unit of at most 60,000 standard cells with the units below it, from their synthesis netlists, to routing and post-route timing at the slow and fast corners; fails on any unit in scope that is not routed clean with positive slack, and lists the larger units |
+| `make pnr` | outside CI: the OpenROAD flow on every unit, from the synthesis netlists, to routing and post-route timing at the slow and fast corners; a unit of at most 40,000 standard cells with the units below it is laid out whole, and a larger one from its own netlist with its child units as blocks from their own layouts; fails on any run that is not routed clean with positive slack and on any unit that no run lays out |
 | `make gls` | outside CI: the synthesized netlists of seven units in Icarus Verilog with the ASAP7 cell models, every flip-flop starting at X, against vectors recorded from their RTL; the reduced top's netlist under the top-level harness in Verilator (`make gls-top`, about two hours); and the reduced top's netlist from X through reset in Icarus (`make gls-top-x`) |
 
 Tools: Verilator 5.052, slang, Yosys 0.69 with `read_slang`, SymbiYosys with yices and bitwuzla, eqy, g++, ccache and Python 3 with NumPy; `make synth`, `make pnr` and `make gls` also need the OpenROAD flow scripts in `FLOW_HOME`, and `make gls` needs Icarus Verilog as well. Most tests run on a reduced build (2 chains, 2 carriers, 3 stages, 2 generators, 3 branches, the adaptation engine at full size); lint, elaboration, the smoke tests with a few register, memory port and capture tests, the throughput runs, the closed-loop runs and the crest-factor run use the shipped sizes.

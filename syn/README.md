@@ -64,90 +64,109 @@ Registers renamed since the base are listed in `equiv_renames.txt`, so that they
 
 ## Layout
 
-`make pnr` lays out single units of the shipped design with the stock OpenROAD flow, one flow run per unit. The design has 7.35 million standard cells and 337 macros, far beyond what one flat run can place and route on this machine, so it is laid out unit by unit. A unit's input is its own synthesis netlist (`<unit>/netlist.v` from the rules above) together with the netlists of every unit below it, so the flow starts after synthesis (`SYNTH_NETLIST_FILES`) and links the complete hierarchy of the unit. Each run goes through floorplan, automatic macro placement, tap cells and power grid, global and detailed placement, clock tree synthesis with timing repair, global route with timing repair, detailed route, fill and the final report, in which OpenRCX extracts the parasitics.
+`make pnr` lays out every unit of the shipped design with the stock OpenROAD flow, starting from the synthesis netlists (`SYNTH_NETLIST_FILES`). The design has 7.35 million standard cells and 337 macros, far beyond what one flat run can place and route on this machine, so it is laid out bottom-up. A unit of at most `PNR_WHOLE_CELLS` (40,000) standard cells, counted with every unit below it, is laid out whole. A larger unit is laid out from its own netlist, and each of its child units is placed as a hard macro (a block) from the child's own layout. Every run goes through floorplan, automatic macro placement, tap cells and power grid, global and detailed placement, clock tree synthesis with timing repair, global route with timing repair, detailed route, fill and the final report, in which OpenRCX extracts the parasitics. A run whose layout is a block of a parent then writes its abstract with the flow's `generate_abstract` target.
 
 ### Scope
 
-The units laid out are chosen by size. `pnr_scope.py` reads the synthesis statistics of every unit and counts its standard cells with those of every unit below it, each child unit as often as it is instantiated. Every unit with at most `PNR_MAX_CELLS` (60,000) cells is in scope, and the runs start with the largest, so that no long run is left at the end. Larger units are not laid out on this machine, because about 30,000 cells route in an hour here and 60,000 cells already take about 18 GB of the 23 GB that the layout runs share with other builds. They are listed by the summary with their cell counts and do not fail the target.
+`pnr_scope.py` reads the synthesis statistics of every unit and counts its standard cells with those of every unit below it, each child unit as often as it is instantiated. It assigns the layout runs from the top unit down.
 
-One unit above the limit is laid out in part. `crb_cfr_cancel` holds the delay line of a CFR stage (a `fakeregfile_128x64` behind `crb_ram_1r1w`) and the eight pulse generators of the stage, which make it more than twice the limit. The delay line is the only memory macro whose flip-flop to macro paths no other unit contains, so `PNR_CUT` names the cancellation unit with the pulse generators as the module to leave out. `pnr_cut.tcl` removes those instances from the unit's netlist with Yosys (`expose -evert`), and each of their pins becomes a port of the unit with the port budgets below. Their clock pins get no port. The pulse generators are laid out as units of their own.
+| unit | layout |
+| --- | --- |
+| at most `PNR_WHOLE_CELLS` cells with the units below it | a whole run: its netlist with the netlists of every unit below it linked in, flat |
+| above `PNR_WHOLE_CELLS` | a run with blocks: its own netlist and those of its memory wrappers, with every other child unit as a block |
+| child unit of a run with blocks, other than a memory wrapper | a run of its own, by the same two rules |
+| memory wrapper (memory macros and no unit below it) | linked into the netlist of each run with blocks that holds it, never a block |
+| any other unit | laid out inside the whole run of an ancestor |
 
-A unit made of one memory macro and nothing else is not a layout unit. It has no standard cell of its own, so hold repair in clock tree synthesis has no buffer budget (`RSZ-0060`), and its pins have no meaning without the registers that drive them. Its pins are placed, routed and timed inside every unit in scope that holds it, and the summary lists those units. The table below names, for every macro kind and use, the unit whose layout times the register to macro paths.
+The top unit and every child block have a run, so every unit is laid out at least once. A unit held both by a whole unit and by a unit with blocks (`crb_sat_counter` in `crb_regs_chain` and in `crb_stats`) is laid out inside the whole run and again as a block.
 
-| macro | use | wrapper | unit whose layout times it |
-| --- | --- | --- | --- |
-| `fakeregfile_128x64` | pulse memory of a pulse generator, one per generator | `crb_ram_1r1w` | `crb_cfr_pulse_gen` |
-| `fakeregfile_128x64` | delay line of a CFR stage | `crb_ram_1r1w` | `crb_cfr_cancel` (laid out without its pulse generators) |
-| `fakeregfile_128x64` | working memory of the solver | `crb_ram_1r1w` | none in scope (`crb_solver` is above the limit) |
-| `fakeram7_256x32` | software copy of the pulse banks of a CFR stage | `crb_ram_1rw` | `crb_cfr_mem_port` |
-| `fakeram7_256x32` | LUT banks of a DPD branch | `crb_ram_1rw` | `crb_dpd_branch` |
-| `fakeram7_256x32` | problem memory of the correlation accumulator (2 x 3 grid) | `crb_ram_1rw` grid, absorbed | none in scope (`crb_corr_accum` is above the limit) |
-| `fakeram7_2048x39` | capture buffers (4 x 2 grid each) | `crb_ram_1rw` grid | the grid unit itself, and `crb_capture` |
+The memory wrappers (`crb_ram_1r1w`, `crb_ram_1rw`) are linked rather than laid out as blocks, because registers of the parent drive their macro pins directly. Hold repair can close these flip-flop to macro paths, which fail at BC before placement, only when both ends lie in one layout. A wrapper alone holds a macro and a few buffers, so its layout would leave hold repair almost nothing to work with, and its pins have no timing of their own without the registers that drive them.
 
-`pnr_scope.py` also stops when a unit's netlist and the split disagree on the units below it, which is how a parent netlist left over from an earlier split shows.
+A parent reads a block from the abstract of the block's run: `<unit>.lef` from `write_abstract_lef -bloat_occupied_layers` and one Liberty timing model per corner from `write_timing_model` (`<unit>_WC.lib`, `<unit>_BC.lib`). The abstract covers every layer that the block uses with an obstruction over the whole block, so the parent can reach the block's power pins only from a layer above the block's top layer. Each run therefore has a height, which is 0 for a whole run or a run without child blocks and otherwise one more than that of its highest child block. The run routes its signals from M2 up to the layer that `PNR_LAYERS` gives for its height, and the power stripes of that layer are its power pins.
+
+| height | top routing layer and power pins | runs |
+| --- | --- | --- |
+| 0 | M5 | every whole unit |
+| 1 | M6 | units whose blocks are all whole units (`crb_cfr_cancel`, `crb_regs`) |
+| 2 | M7 | `crb_cfr_stage`, `crb_duc`, `crb_adapt_engine` |
+| 3 | M8 | `crb_tx_chain` |
+| 4 | M9 | `crb_dfe_top` |
+
+The design is four levels deep above its whole units (`crb_dfe_top`, `crb_tx_chain`, `crb_cfr_stage`, `crb_cfr_cancel` over `crb_cfr_pulse_gen`) and ASAP7 has nine metal layers, so the whole units must stop at M5 for the top to be laid out at all. `pnr_scope.py` stops with an error when a run would need a layer above M9, and also when a unit's netlist and the split disagree on the units below it, which is how a parent netlist left over from an earlier split shows.
 
 ### Floorplan
 
-Every unit is laid out on a square core sized for that unit. `pnr_scope.py` computes the side of each core from the synthesis statistics of the unit and of every unit below it, and writes the core and die corners (`CORE_AREA`, `DIE_AREA`, with 2 um between the core and die edges) to `floorplan/<unit>.mk` in `PNR_BUILD`, which `pnr_config.mk` reads for the unit being run. The side is the largest of the three figures below.
+Every run is laid out on a square core of its own. The side of the core is the largest of the three figures below, and the core and die corners (`CORE_AREA`, `DIE_AREA`, with 2 um between the core and die edges) are written for the flow. For a whole run, the scope step computes them from the synthesis statistics of the unit and of every unit below it (`runs/<unit>.mk` in `PNR_BUILD`). A run with blocks is sized in the run itself, once every block has its abstract: `pnr_scope.py --parent` reads the size of each block from its abstract LEF, counts the cells and macros of the unit and its memory wrappers, and writes `<unit>/floorplan.mk`.
 
 | figure | rule | reason |
 | --- | --- | --- |
-| area | the standard cell area at `PNR_UTILIZATION` (45 %) plus, for every macro, its width and height each enlarged by its halo on both sides (2 um, `MACRO_PLACE_HALO`) and by a channel of `PNR_MACRO_CHANNEL` (5 um) | buffering and timing repair add about a tenth to the synthesis area, so the cells end near 50 %, a usual density for ASAP7 routing, and the halo and channel leave the macro pins room for their wires and buffers |
-| macros | the enlarged macros fit in rows across the core, tallest first and without rotation | the area alone does not make a core tall enough for a 42 um or 166.6 um macro, nor for two rows of capture buffers |
+| area | the standard cell area at `PNR_UTILIZATION` (45 %) plus, for every macro and block, its width and height each enlarged by its halo on both sides (2 um, `MACRO_PLACE_HALO`) and by a channel of `PNR_MACRO_CHANNEL` (5 um) | buffering and timing repair add about a tenth to the synthesis area, so the cells end near 50 %, a usual density for ASAP7 routing, and the halo and channel leave the macro and block pins room for their wires and buffers |
+| macros | the enlarged macros and blocks fit in rows across the core, tallest first and without rotation | the area alone does not make a core tall enough for a 42 um or 166.6 um macro, nor for two rows of capture buffers |
 | pins | the perimeter holds every port bit two tracks apart (0.096 um on M4 and M5, the pin placer's default) with a quarter to spare | the corners and the M5 power stripes take some positions, and a unit with many ports and few cells (`crb_adapt_seq`, 3,223 pins) would otherwise not place its pins |
 
-A unit laid out without some of its children (`PNR_CUT`) counts the ports of each removed instance, less its clock, as pins of its own. The utilization reported after layout counts macros and cells together, so a unit whose core is set by its macros or pins shows less than 45 %. A core that follows its cells keeps detailed routing memory and run time in proportion to the logic, where the earlier rule of one utilization for every unit (15 %, set so that the tallest `fakeram7_256x32` fitted the smallest unit that holds one) left the units without macros about three times larger than needed and lengthened their wires.
+The flow's macro placer places the memory macros and the blocks. The utilization reported after layout counts cells, macros and blocks together, so a run whose core is set by its macros, blocks or pins shows less than 45 %.
+
+The power grid of every run is built by `pnr_pdn.tcl`. It has the M1 and M2 rails, M5 stripes (0.12 um every 5.4 um) and stripes on every layer above M5 up to the run's top layer (M6 0.288 um every 5.4 um, M7 to M9 0.288 um every 10.8 um), each layer connected to the one below. Each memory macro and block is connected from the layer just above its power pins, so memory macros are connected from M5 to their M4 pins and a block of height h from M(6+h) to its pins on M(5+h). A stripe is cut over a block only on the layers that the block occupies. The flow's own `BLOCKS` support is not used, because it builds each block from a config file in a design folder of its own, looks for timing models named `_typ`, `_fast` and `_slow` where the abstract of a run with `CORNERS = WC BC` names them by those corners, and its grids (`BLOCK_grid_strategy.tcl`, `BLOCKS_grid_strategy.tcl`) join blocks to a parent for one level of hierarchy.
 
 ### Settings
 
-Every unit is run from the same `pnr_config.mk` and `pnr.sdc`. The config includes `config.mk`, so the platform, corners, macro views and halo are those of synthesis, and adds the layout settings below.
+Every run uses the same `pnr_config.mk` and `pnr.sdc`. The config includes `config.mk`, so the platform, corners, macro views and halo are those of synthesis, and adds the layout settings below.
 
 | variable | value | reason |
 | --- | --- | --- |
-| `CORE_AREA`, `DIE_AREA` | per unit, as under Floorplan | `CORE_UTILIZATION` is left empty, because the flow takes one floorplan method only |
+| `CORE_AREA`, `DIE_AREA` | per run, as under Floorplan | `CORE_UTILIZATION` is left empty, because the flow takes one floorplan method only |
+| `MAX_ROUTING_LAYER` | M5 for a whole run, one layer more for each level of blocks below a run (Scope) | a parent routes and connects power only above its blocks |
+| `PDN_TCL` | `pnr_pdn.tcl` | power pins on the run's top layer and connections to the blocks, as under Floorplan |
+| `ADDITIONAL_LEFS`, `WC_LIB_FILES`, `BC_LIB_FILES`, `ADDITIONAL_GDS` | the abstract LEF, the WC and BC timing models and the final GDS of each child block | the blocks' views for placement, routing, timing at both corners and the merged GDS |
 | `PLACE_DENSITY` | 0.62 | above the cell density of every unit after timing repair |
-| `GPL_TIMING_DRIVEN` | 1 | in the sparse cores of the earlier rule the counters of `crb_stats` missed setup after clock tree synthesis and `crb_regs_adapt` after routing, and timing-driven placement keeps such paths short |
+| `GPL_TIMING_DRIVEN` | 1 | in the sparse cores of an earlier floorplan rule the counters of `crb_stats` missed setup after clock tree synthesis and `crb_regs_adapt` after routing, and timing-driven placement keeps such paths short |
 | `GPL_ROUTABILITY_DRIVEN` | 1 | at 45 to 50 % the lower metal layers of ASAP7 can congest, and routability-driven placement spreads the congested bins before global route |
 | `PLACE_PINS_ARGS` | not set (two tracks) | pins one track apart left a metal spacing violation between two neighbouring M4 pins at the core edge of `crb_timing`, which two-track spacing avoids, so the core is sized for the pins instead |
-| `HOLD_SLACK_MARGIN` | 25 ps | hold is repaired against estimated parasitics, and after detailed routing the BC hold slack of input to macro pin paths fell by up to 11 ps (10 ps before) |
+| `HOLD_SLACK_MARGIN` | 25 ps | hold is repaired against estimated parasitics, and after detailed routing the BC hold slack of input to macro pin paths fell by up to 11 ps |
 | `SETUP_SLACK_MARGIN` | 0 | |
 
-`pnr.sdc` sets the clock and port budgets of `crb_dfe.sdc` (2.71267 ns on `i_clk`, 30 % of the period as maximum and 20 ps as minimum input and output delay on every port, the reset included). The flow copies the SDC into its own folders, so the values are repeated there rather than sourced. The port delays count from the clock at the unit's first register in name order (`-reference_pin`). Outside the unit the same clock tree drives the registers that launch and capture these paths, and a delay counted from the ideal clock edge would ask for the full insertion delay of the unit's own tree as hold buffering on every input and would leave the same amount out of every input setup check. Before clock tree synthesis the reference arrives at time zero, as in `crb_dfe.sdc`. A unit without registers counts its port delays from the ideal clock edge.
+`pnr.sdc` sets the clock and port budgets of `crb_dfe.sdc` (2.71267 ns on `i_clk`, 30 % of the period as maximum and 20 ps as minimum input and output delay on every port, the reset included). The flow copies the SDC into its own folders, so the values are repeated there rather than sourced. The port delays count from the clock at the unit's first register in name order (`-reference_pin`). Outside the unit the same clock tree drives the registers that launch and capture these paths, and a delay counted from the ideal clock edge would ask for the full insertion delay of the unit's own tree as hold buffering on every input and would leave the same amount out of every input setup check. Before clock tree synthesis the reference arrives at time zero, as in `crb_dfe.sdc`. A unit without registers counts its port delays from the ideal clock edge. OpenSTA counts a block with setup and hold checks in its timing model as a register, so the reference of a run with blocks can be the clock pin of a block.
+
+In a run with blocks, the paths between the unit's own logic and its blocks are timed through the blocks' timing models, which the block's run writes from its routed layout with extracted parasitics and its propagated clock tree. The clock tree of the parent ends at the block clock pins, and the insertion delay inside each block is part of its model.
 
 ### Report and summary
 
-After finishing, `pnr_report.tcl` loads the final database, reads the extracted parasitics for both corners, propagates the clock and writes `pnr.rpt`: standard cells and macros (fill and tap cells excluded), core area and utilization, signal nets with two or more pins and no wire, the worst setup and hold slack at WC and BC, and for units with macros the worst hold path into a macro input pin at each corner, once from any startpoint and once from registers only. The router's violation count after its last iteration comes from its metrics (`5_2_route.json`).
+After finishing, `pnr_report.tcl` loads the final database, reads the extracted parasitics for both corners, propagates the clock and writes `pnr.rpt`: standard cells, and macros and blocks (fill and tap cells excluded), core area and utilization, signal nets with two or more pins and no wire, the worst setup and hold slack at WC and BC, and for runs with macros or blocks the worst hold path into a macro or block input pin at each corner, once from any startpoint and once from registers only. The router's violation count after its last iteration comes from its metrics (`5_2_route.json`).
 
-`pnr_summary.py` prints one row per unit in scope, the macro hold paths and the units above the scope. It fails the target on a unit in scope that was not laid out, a flow run that failed or was stopped, a missing or incomplete report, a router violation, an unrouted net, or a setup or hold slack that is not positive.
+`pnr_summary.py` prints one row per run, the units that each run lays out together with its child blocks, and the macro hold paths. It fails the target on a run that was not laid out or not started for want of a block's abstract, a flow run that failed or was stopped, a block run without its abstract, a missing or incomplete report or a figure missing from it, a router violation, an unrouted net, or a setup or hold slack that is not positive, and on any unit of the design that no run lays out.
 
 ### Running it
 
 | target or variable | meaning |
 | --- | --- |
-| `make -C syn pnr` | synthesis of every unit where needed, the scope, one layout run per unit in scope, and the summary |
+| `make -C syn pnr` | synthesis of every unit where needed, the scope, every layout run, and the summary (`make pnr` at the top calls it) |
 | `make -C syn pnr-summary` | the summary of the runs in `PNR_BUILD` without running anything |
-| `PNR_MAX_CELLS` | largest unit laid out, in standard cells with the units below it (60000) |
-| `PNR_CUT` | `parent:child`, a unit above the limit laid out without the instances of the child module (`crb_cfr_cancel:crb_cfr_pulse_gen`) |
-| `PNR_MODULES` | modules or units run by this invocation, a subset of the scope (default every unit in scope); the summary still covers the whole scope |
-| `PNR_BUILD` | layout folder (default `$(BUILD)/pnr`), one folder per unit |
-| `PNR_TIME_LIMIT` | wall-clock limit of one unit's flow run in seconds (14400); a stopped run is listed with the last stage it completed |
+| `PNR_WHOLE_CELLS` | largest unit laid out whole, in standard cells with the units below it (40000) |
+| `PNR_MODULES` | modules or units whose runs, with the runs of their blocks, this invocation makes (default every run); the summary still covers every run |
+| `PNR_BUILD` | layout folder (default `$(BUILD)/pnr`), one folder per run |
+| `PNR_JOBS` | runs at a time (default the machine's memory over `PNR_RUN_KB`, at least one) |
+| `PNR_RUN_KB` | memory counted per run for `PNR_JOBS` (9500000, about what the detailed route of a 40,000-cell unit took) |
+| `PNR_NUM_CORES` | threads per run (default the cores of the machine over `PNR_JOBS`, at least one) |
+| `PNR_TIME_LIMIT` | wall-clock limit of one flow run in seconds (14400); a stopped run is listed with the last stage it completed |
 | `PNR_DEADLINE` | a time (as `date -d` reads it) by which every run is stopped; each run's limit is shortened to the time left, and a run is not started with less than a minute left; `date -d` reads a bare time of day as today, so a deadline after midnight needs its date (`2026-12-22 01:40`) |
 | `PNR_MEMORY_KB` | address-space limit per flow run |
 | `PNR_UTILIZATION`, `PNR_MACRO_CHANNEL` | standard cell utilization (45 %) and macro channel (5 um) of the floorplan rule |
 
-A finished unit is not run again while its inputs are unchanged, and a failed or stopped one is not either. Remove the unit's folder in `PNR_BUILD` to repeat its run. The flow's own rules must run one after the other, so the flow is started without the jobserver of the outer make, and `make -j2 pnr` runs two units at a time, each with `NUM_CORES` threads. The detailed routes of the largest units in scope took 6.9 to 10.5 GB each, so no more than two of them fit beside other builds on this machine.
+With the defaults, a machine of 8 cores and 23 GB makes two runs at a time with four threads each, and one of 2 cores and 24 GB two runs with one thread each. The flow's own rules must run one after the other, so each flow run is started without the jobserver of the outer make, and the runs themselves are made by an inner make with `-j$(PNR_JOBS)` and `-k`, so that the summary follows even when a run could not be started. A run with blocks starts only when the runs of all its blocks have ended. When one of them left no abstract, the parent is not started and its status names the missing views.
+
+A finished run is not made again while its inputs are unchanged, and a failed or stopped one is not either. Remove the run's folder in `PNR_BUILD` to repeat it. A block's new run makes every run above it again.
 
 | file in `PNR_BUILD` | content |
 | --- | --- |
-| `scope.json`, `scope.mk` | every unit with its cells, cell area, macros and pins including the units below it, its core, whether it is in scope, and the instances left out of it |
-| `floorplan/<unit>.mk` | core and die area of each unit in scope |
+| `scope.json`, `scope.mk` | every run with its layout, height and top layer, cells, macros, blocks, linked units and the units it covers, and every unit of the design with its cells and whether a run covers it |
+| `runs/<unit>.mk` | top routing layer and blocks of each run, and the core and die of a whole run |
+| `<unit>/floorplan.mk`, `<unit>/floorplan.json` | core and die of a run with blocks, and the block sizes it was computed from |
 | `summary.txt` | output of the summary |
-| `<unit>/status.txt` | exit status of the flow run (124 when it was stopped at the time limit) and the limit it ran with |
-| `<unit>/cut.v` | the netlist without the left-out instances (units named in `PNR_CUT` only) |
+| `<unit>/status.txt` | exit status of the flow run (124 when it was stopped at the time limit) and the limit it ran with, or the missing block views of a run that was not started |
 | `<unit>/report.log` | output of the report run |
 | `<unit>/flow.log`, `<unit>/flow_time.txt` | flow output, and run time and peak memory of the flow run |
 | `<unit>/pnr.rpt` | the figures of the summary row |
-| `<unit>/logs/`, `reports/`, `results/` | the flow's own logs, reports and results (`6_final.odb`, `6_final.spef`, `6_final.gds`) |
+| `<unit>/logs/`, `reports/`, `results/` | the flow's own logs, reports and results (`6_final.odb`, `6_final.spef`, `6_final.gds`, and for a block `<unit>.lef`, `<unit>_WC.lib`, `<unit>_BC.lib`) |
 
 ### Layout results
 
@@ -342,4 +361,4 @@ These units are not laid out on this machine. Cells are counted with every unit 
 
 Constants are not propagated across unit boundaries, so a port tied off in a parent still drives logic in the child. ABC maps a parent without the arrival times at its children's outputs. Cell counts are those of synthesis, before `repair_design` adds buffers.
 
-Layout gives each unit its own floorplan, pin placement and clock tree, so the parent's floorplan, the pin positions it needs and the clock skew between units are not checked. A unit's paths through its ports are checked against the budgets of synthesis only. A unit whose core follows its macros or its pins rather than its cells (`crb_adapt_seq`, `crb_cfr_mem_port`, the cancellation units) is laid out larger than it would be inside a floorplan of the block, with longer wires between its pins and its cells.
+A block is fixed once its run has ended. A parent times the paths into and out of each block through the block's timing models but cannot repair a path inside a block, and a block that fails timing at its pins inside a parent needs a new run of its own. Whole units route on four layers (M2 to M5), which leaves the dense whole units less routing room than the six layers of the flow's default. A unit above the whole limit whose own netlist is itself large (`crb_duc_carrier`, `crb_align`, `crb_corr_accum`, `crb_solver`, `crb_lut_synth`) is still one flat run for its own cells, with memory and run time to match. A unit whose core follows its macros or its pins rather than its cells (`crb_adapt_seq`, `crb_cfr_mem_port`) is laid out larger than it would be inside a floorplan of the block, with longer wires between its pins and its cells.
