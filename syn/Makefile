@@ -11,12 +11,13 @@ FILE_LIST ?= ../rtl/crb_dfe.f
 TOP_TIMING ?= modules
 NUM_CORES ?= 2
 
-# units even where they have one instance, and the only ones timed besides the top; the last line cuts the
+# units even where they have one instance, and the only ones timed besides the top; the last two lines cut the
 # largest units into parts that can be laid out one by one
 UNITS ?= crb_timing crb_duc crb_cfr_stage crb_cfr_cancel crb_band_split crb_dpd_actuator crb_out_cond crb_dac_port crb_regs crb_axi_mem \
   crb_tx_chain crb_adapt_engine crb_capture crb_align crb_corr_accum crb_solver crb_lut_synth crb_adapt_seq \
   crb_regs_adapt crb_stats crb_protect \
-  crb_duc_halfband crb_duc_x3 crb_align_gain_sum crb_align_refine crb_align_apply crb_solver_work crb_accum_scale crb_accum_power
+  crb_duc_halfband crb_duc_x3 crb_align_gain_sum crb_align_refine crb_align_apply crb_solver_work crb_ram_1r1w_array \
+  crb_accum_scale crb_accum_power
 
 # address space per run, in KiB
 SYNTH_MEMORY_KB ?= 8000000
