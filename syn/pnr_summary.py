@@ -172,7 +172,7 @@ def main():
             covering.setdefault(unit, []).append(entry["unit"])
     units = [entry["unit"] for entry in scope["units"]]
     good = [unit for unit in units if covering.get(unit) and all(run in passed for run in covering[unit])]
-    print(f"{len(units)} units in the design, {len(good)} in passing runs only")
+    print(f"{len(units)} units in the design, {len(good)} of them laid out in passing runs only")
     for unit in units:
         if unit not in covering:
             failed.append(f"FAIL {unit}: no layout run covers this unit")
