@@ -178,7 +178,7 @@ def main():
             failed.append(f"FAIL {unit}: no layout run covers this unit")
     if macro_rows:
         print()
-        print("worst hold slack at macro input pins in ps, from registers and from any startpoint")
+        print("worst hold slack at macro and block input pins in ps, from registers and from any startpoint")
         print_table(["run", "register WC", "register BC", "any WC", "any BC"], macro_rows)
     for line in failed:
         print(line)

@@ -131,7 +131,7 @@ In a run with blocks, the paths between the unit's own logic and its blocks are 
 
 ### Report and summary
 
-After finishing, `pnr_report.tcl` loads the final database, reads the extracted parasitics for both corners, propagates the clock and writes `pnr.rpt`: standard cells, and macros and blocks (fill and tap cells excluded), core area and utilization, signal nets with two or more pins and no wire, the worst setup and hold slack at WC and BC, and for runs with macros or blocks the worst hold path into a macro or block input pin at each corner, once from any startpoint and once from registers only. The router's violation count after its last iteration comes from its metrics (`5_2_route.json`).
+After finishing, `pnr_report.tcl` loads the final database, reads the extracted parasitics for both corners, propagates the clock and writes `pnr.rpt`: standard cells, and macros and blocks (fill and tap cells excluded), core area and utilization, signal nets with two or more pins and no wire, the worst setup and hold slack at WC and BC, and for runs with macros or blocks the worst hold path into a macro or block input pin at each corner, once from any startpoint and once from registers only, a block counting as a register. The router's violation count after its last iteration comes from its metrics (`5_2_route.json`).
 
 `pnr_summary.py` prints one row per run, the units that each run lays out together with its child blocks, and the macro hold paths. It fails the target on a run that was not laid out or not started for want of a block's abstract, a flow run that failed or was stopped, a block run without its abstract, a missing or incomplete report or a figure missing from it, a router violation, an unrouted net, or a setup or hold slack that is not positive, and on any unit of the design that no run lays out.
 
