@@ -80,7 +80,7 @@ Registers renamed since the base are listed in `equiv_renames.txt`, so that they
 
 The top unit and every child block have a run, so every unit is laid out at least once. A unit held both by a whole unit and by a unit with blocks (`crb_sat_counter` in `crb_regs_chain` and in `crb_stats`) is laid out inside the whole run and again as a block.
 
-The memory wrappers (`crb_ram_1r1w`, `crb_ram_1rw`) are linked rather than laid out as blocks, because registers of the parent drive their macro pins directly. Hold repair can close these flip-flop to macro paths, which fail at BC before placement, only when both ends lie in one layout. A wrapper alone holds a macro and a few buffers, so its layout would leave hold repair almost nothing to work with, and its pins have no timing of their own without the registers that drive them.
+The memory wrappers (`crb_ram_1r1w`, `crb_ram_1rw`) are linked rather than laid out as blocks, because registers of the parent drive their macro pins directly. Hold repair can close these flip-flop to macro paths, which fail at BC before placement, only when both ends lie in one layout. A wrapper holds little more than its macro, so a layout of its own would leave hold repair almost nothing to work with, and its pins have no timing of their own without the registers that drive them.
 
 A parent reads a block from the abstract of the block's run: `<unit>.lef` from `write_abstract_lef -bloat_occupied_layers` and one Liberty timing model per corner from `write_timing_model` (`<unit>_WC.lib`, `<unit>_BC.lib`). The abstract covers every layer that the block uses with an obstruction over the whole block, so the parent can reach the block's power pins only from a layer above the block's top layer. Each run therefore has a height, which is 0 for a whole run or a run without child blocks and otherwise one more than that of its highest child block. The run routes its signals from M2 up to the layer that `PNR_LAYERS` gives for its height, and the power stripes of that layer are its power pins.
 
