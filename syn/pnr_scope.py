@@ -53,6 +53,15 @@ def macro_size(lef_dir, macro):
     return float(match.group(1)), float(match.group(2))
 
 
+def signal_pins(lef_dir, macro):
+    with open(os.path.join(lef_dir, macro + ".lef")) as handle:
+        text = handle.read()
+    pins = re.findall(r"^\s*PIN\s+\S+\s*$(.*?)^\s*END\s", text, re.M | re.S)
+    if not pins:
+        raise ValueError(f"{lef_dir}: no pins for {macro}")
+    return sum(1 for body in pins if not re.search(r"USE\s+(POWER|GROUND)\s*;", body))
+
+
 def shelves_fit(side, blocks):
     """Blocks packed in rows across a square core of the given side, tallest first, without rotation."""
     height = width = row = 0.0
@@ -228,14 +237,21 @@ def parent_floorplan(args):
                                   "port_buffer_area", "core_margin")})
     sizes = {kind: tuple(size) for kind, size in scope["macro_sizes"].items()}
     kinds = dict(entry["kinds"])
+    pins = {}
     for block, count in entry["blocks"].items():
-        lef = os.path.join(args.layouts, block, "results/asap7", block, "base", block + ".lef")
-        sizes[block] = macro_size(os.path.dirname(lef), block)
+        folder = os.path.join(args.layouts, block, "results/asap7", block, "base")
+        sizes[block] = macro_size(folder, block)
+        pins[block] = signal_pins(folder, block)
         kinds[block] = count
+
+    # The parent routes over a block on its top layer alone, in one direction, so the wires to a block's pins
+    # leave through the gaps between blocks. The halo gives each gap one pin pitch per pin of a block side.
+    rule.macro_halo = max([rule.macro_halo] + [count / 8 * rule.pin_pitch for count in pins.values()])
     side = core_side(entry["area"], kinds, entry["pins"], sizes, rule)
     block_area = sum(count * sizes[kind][0] * sizes[kind][1] for kind, count in kinds.items())
     plan = dict(unit=args.parent, cells=entry["cells"], macros=entry["macros"], blocks=entry["blocks"],
-                block_sizes={block: sizes[block] for block in entry["blocks"]}, cell_area=entry["area"],
+                block_sizes={block: sizes[block] for block in entry["blocks"]}, block_pins=pins,
+                macro_halo=round(rule.macro_halo, 2), cell_area=entry["area"],
                 pins=entry["pins"], core_side=round(side, 2), core_area=round(side * side, 1),
                 utilization=round(100 * (entry["area"] + block_area) / (side * side), 1))
     out = os.path.join(args.layouts, args.parent)
@@ -244,6 +260,7 @@ def parent_floorplan(args):
         handle.write("\n")
     with open(os.path.join(out, "floorplan.mk"), "w") as handle:
         handle.write(floorplan_text(side, rule.core_margin))
+        handle.write(f"export MACRO_PLACE_HALO = {rule.macro_halo:.2f} {rule.macro_halo:.2f}\n")
 
 
 def main():
