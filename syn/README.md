@@ -104,7 +104,7 @@ Every run is laid out on a square core of its own. The side of the core is the l
 | macros | the enlarged macros and blocks fit in rows across the core, tallest first and without rotation | the area alone does not make a core tall enough for a 42 um or 166.6 um macro, nor for two rows of capture buffers |
 | pins | the perimeter holds every port bit two tracks apart (0.096 um on M4 and M5, the pin placer's default) with a quarter to spare | the corners and the M5 power stripes take some positions, and a unit with many ports and few cells (`crb_adapt_seq`, 3,223 pins) would otherwise not place its pins |
 
-The flow's macro placer places the memory macros and the blocks. The utilization reported after layout counts cells, macros and blocks together, so a run whose core is set by its macros, blocks or pins shows less than 45 %.
+In a run with blocks the halo is the larger of 2 um and half a pin pitch (0.048 um) for every signal pin on one side of a block, a quarter of its pins, taken over its blocks, and the flow's macro placer keeps the same halo (`MACRO_PLACE_HALO`). The parent routes over a block only on its own top layer, which runs in one direction, so the wires to the pins of a block leave through the gaps between blocks, and two halos give each gap one pin pitch per pin of a block side. The flow's macro placer places the memory macros and the blocks. The utilization reported after layout counts cells, macros and blocks together, so a run whose core is set by its macros, blocks or pins shows less than 45 %.
 
 The power grid of every run is built by `pnr_pdn.tcl`. It has the M1 and M2 rails, M5 stripes (0.12 um every 5.4 um) and stripes on every layer above M5 up to the run's top layer (M6 0.288 um every 5.4 um, M7 to M9 0.288 um every 10.8 um), each layer connected to the one below. Each memory macro and block is connected from the layer just above its power pins, so memory macros are connected from M5 to their M4 pins and a block of height h from M(6+h) to its pins on M(5+h). A stripe is cut over a block only on the layers that the block occupies. The flow's own `BLOCKS` support is not used, because it builds each block from a config file in a design folder of its own, looks for timing models named `_typ`, `_fast` and `_slow` where the abstract of a run with `CORNERS = WC BC` names them by those corners, and its grids (`BLOCK_grid_strategy.tcl`, `BLOCKS_grid_strategy.tcl`) join blocks to a parent for one level of hierarchy.
 
@@ -116,6 +116,7 @@ Every run uses the same `pnr_config.mk` and `pnr.sdc`. The config includes `conf
 | --- | --- | --- |
 | `CORE_AREA`, `DIE_AREA` | per run, as under Floorplan | `CORE_UTILIZATION` is left empty, because the flow takes one floorplan method only |
 | `MAX_ROUTING_LAYER` | M5 for a whole run, one layer more for each level of blocks below a run (Scope) | a parent routes and connects power only above its blocks |
+| `MACRO_PLACE_HALO` | 2 um, and in a run with blocks as under Floorplan | the macro placer otherwise packs blocks 4 um apart, and the first layout of `crb_regs` (four blocks of 1,024 pins) did not finish global route with such gaps |
 | `PDN_TCL` | `pnr_pdn.tcl` | power pins on the run's top layer and connections to the blocks, as under Floorplan |
 | `ADDITIONAL_LEFS`, `WC_LIB_FILES`, `BC_LIB_FILES`, `ADDITIONAL_GDS` | the abstract LEF, the WC and BC timing models and the final GDS of each child block | the blocks' views for placement, routing, timing at both corners and the merged GDS |
 | `PLACE_DENSITY` | 0.62 | above the cell density of every unit after timing repair |
