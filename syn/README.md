@@ -362,4 +362,4 @@ These units are not laid out on this machine. Cells are counted with every unit 
 
 Constants are not propagated across unit boundaries, so a port tied off in a parent still drives logic in the child. ABC maps a parent without the arrival times at its children's outputs. Cell counts are those of synthesis, before `repair_design` adds buffers.
 
-A block is fixed once its run has ended. A parent times the paths into and out of each block through the block's timing models but cannot repair a path inside a block, and a block that fails timing at its pins inside a parent needs a new run of its own. Whole units route on four layers (M2 to M5), which leaves the dense whole units less routing room than the six layers of the flow's default. A unit above the whole limit whose own netlist is itself large (`crb_duc_carrier`, `crb_align`, `crb_corr_accum`, `crb_solver`, `crb_lut_synth`) is still one flat run for its own cells, with memory and run time to match. A unit whose core follows its macros or its pins rather than its cells (`crb_adapt_seq`, `crb_cfr_mem_port`) is laid out larger than it would be inside a floorplan of the block, with longer wires between its pins and its cells.
+A block is fixed once its run has ended. A parent times the paths into and out of each block through the block's timing models but cannot repair a path inside a block, and a block that fails timing at its pins inside a parent needs a new run of its own. A parent routes over its blocks on its top layer only, which runs in one direction, so every wire to a block pin that faces another block or a far port runs through the gaps between blocks, and a parent with many block pins (`crb_regs`, 4,096 block pins and 4,527 ports) depends on the halo rule under Floorplan for its global route. Whole units route on four layers (M2 to M5), which leaves the dense whole units less routing room than the six layers of the flow's default. A unit above the whole limit whose own netlist is itself large (`crb_duc_carrier`, `crb_align`, `crb_corr_accum`, `crb_solver`, `crb_lut_synth`) is still one flat run for its own cells, with memory and run time to match. A unit whose core follows its macros or its pins rather than its cells (`crb_adapt_seq`, `crb_cfr_mem_port`) is laid out larger than it would be inside a floorplan of the block, with longer wires between its pins and its cells.
