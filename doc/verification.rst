@@ -1646,6 +1646,8 @@ The shipped design (four chains, four carriers, three CFR stages, eight pulse ge
 
 Every unit below the top is timed with the netlists of all units below it linked in. The top is timed module by module: a flat timing of the assembled netlist did not fit the shared 23 GB machine (OpenROAD had reached 11.8 GB during ``repair_design`` and OpenSTA alone 10.5 GB before reading the constraints, and both runs were stopped). Instead, each child of the top is timed on its own and the top is timed against port models of its children. This is sound because the cross-unit paths at the top start at registered unit outputs (at most 494.8 ps including the glue at WC, against the 814 ps input budget) and the block inputs reach the units without logic. The exceptions are listed below.
 
+Two children of the top have outputs that an input reaches without a register: ``o_obs_chain_sel`` of the adaptation engine, which shows either the sequencer's chain or CRB_OBS_CTRL.CHAIN_SEL, and ``o_car_tready`` of each chain, which a flush drops in the same clock. The arrival of such an output follows the unit's inputs, so the unit-to-unit budget is checked with the latest output that a register launches in each child. In the port models these outputs start at flip-flops of their own, the top's timing lists every endpoint that they reach, and ``make synth`` fails if any of them reaches anything but a block output. In ``make synth`` of revision ``450b4ab`` all 18 of them (two of the engine, four of each chain) go to block outputs only. The registered outputs leave the engine by 305.1 ps and a chain by 308.0 ps at WC, and the latest registered output of any child (405.1 ps, the AXI memory port) reaches the unit inputs with the glue at 499.6 ps, against the 813.8 ps budget.
+
 Results
 ~~~~~~~
 
@@ -1761,7 +1763,7 @@ Hold fails at BC on 3,765 endpoints per chain (15,060 in the design), worst -2.3
 
 The cancellation unit's own timing fails hold by 30.0 ps at both corners on the 64 write data pins of the delay line. These pins are driven straight from the unit's input, so the check is the 20 ps minimum input budget against the 50 ps macro hold time. Inside the stage the same paths start at the stage's input register and miss by 1.9 ps, as listed above.
 
-The adaptation engine (``o_obs_chain_sel``) and each chain (``o_car_tready``) have outputs that are reached from an input without a register. These outputs go only to block ports and meet the output budget. Because they are the worst outputs of their units, the summary cannot separate the arrival of the registered outputs of those two units and reports the unit-to-unit budget for them as not established. Separate port-model runs outside ``make synth`` put those registered outputs at 333 ps (engine) and 314 ps (chain) at WC, which leaves the unit-to-unit paths at 428 ps and 409 ps against the 814 ps budget.
+The solver's work unit (``crb_solver_work``), a unit of its own from revision ``450b4ab`` so that the solver can be laid out, fails hold in the same way when it is timed alone: by 30.0 ps at both corners on the 21 read address pins of its three working memory banks, by 11.0 ps at BC on their read enables and by 1.2 ps at BC on two write enables, all driven from the unit's inputs. Inside the solver these paths meet hold, because the solver's worst hold slack, which covers them, is +2.6 ps at WC and +6.8 ps at BC.
 
 Not run
 ~~~~~~~

@@ -8,6 +8,20 @@
 
 A unique module is a unit, with a flow run of its own, when it is instantiated more than once anywhere in the design or when its module is listed in `UNITS`. Every other module is flattened into the unit that instantiates it. The split stops with an error if a unique module would be mapped in more than one run. Memory macros stay black boxes and are read from their Liberty views.
 
+Layout takes one unit at a time, so a unit should hold no more than about 40,000 standard cells of its own. The largest units are therefore cut at their submodules, which are listed in `UNITS` for that reason. Every module that was cut drives its outputs from registers. The table gives the own cells of `make synth` on revision `450b4ab` (RTL unchanged since `15fe05e`), before and after the cuts.
+
+| unit | own cells before | modules made units, own cells | own cells after |
+| --- | --- | --- | --- |
+| `crb_duc_carrier` | 110,607 | `crb_duc_halfband` 32,865, `crb_duc_x3` 63,371 | 21,289 |
+| `crb_align` | 93,595 | `crb_align_gain_sum` 30,863, `crb_align_refine` 17,118, `crb_align_apply` 9,409 | 39,260 |
+| `crb_corr_accum` | 77,106 | `crb_accum_scale` 29,064, `crb_accum_power` 9,766 | 39,060 |
+| `crb_solver` | 63,672 | `crb_solver_work` 35,352, with its flip-flop memory `crb_ram_1r1w_array` 25,023 | 12,328 |
+| `crb_lut_synth` | 42,128 | none | 42,128 |
+
+Two units stay above the size, because their own logic has no submodule to cut at. The x3 interpolator (`crb_duc_x3`) is one module of 63,371 cells, and `crb_lut_synth` keeps 42,128 cells of its own next to its step and conversion units, which were units already.
+
+Timed alone with the port budgets, every new unit meets setup at both corners, the closest being `crb_align_gain_sum` at +487.5 ps at WC. Every one meets hold except `crb_solver_work`, whose working memory banks take address and enable pins from the unit's inputs, so it fails hold when timed alone as the cancellation unit does (Verification, Known failures).
+
 A unit is synthesized from its own RTLIL, in which the units below it are empty black boxes with exactly their elaborated ports. `unit_canon.tcl` takes the place of the flow's canonicalize step and the flow's `do-yosys` step maps the unit with `SYNTH_HIERARCHICAL=0`. The unit netlist contains one module, and a parent's netlist instantiates its children by their unit names, so the netlists of a unit and of every unit below it form a complete hierarchical netlist.
 
 The flow's own `SYNTH_BLACKBOXES` is not used. It passes `--blackboxed-module` to read_slang, which keeps each instance's parameters on the cell but declares the black box with the default parameter values. `hierarchy` then truncates every port whose width depends on a parameter (warning `Resizing cell port`).
@@ -18,16 +32,20 @@ Because units are named by content, units of several tops can share one build fo
 
 Each unit listed in `UNITS` is timed by `sta_synth.tcl` with the netlists of all units below it linked in, so every path inside the unit, across child boundaries included, is timed on real cells. Only the unit's own ports use the budgets of `crb_dfe.sdc`: 30 % of the period as input and output delay for setup and 20 ps for hold. Units that are not listed are timed inside the listed unit above them. High-fanout nets are buffered by `repair_design` (fanout 24) first, and clocks are ideal.
 
-A flat timing of the whole shipped design does not fit the machine (`TOP_TIMING=flat` runs it anyway). By default (`TOP_TIMING=modules`) every child of the top is timed on its own as above, and the top is timed with port models in their place. A port model ends every input bit in a flip-flop and starts every output bit at one (`port_models.py`). The summary then checks the budgets that join the two:
+A flat timing of the whole shipped design does not fit the machine (`TOP_TIMING=flat` runs it anyway). By default (`TOP_TIMING=modules`) every child of the top is timed on its own as above, and the top is timed with port models in their place. A port model ends every input bit in a flip-flop and starts every output bit at one (`port_models.py`), and each flip-flop is named after its port bit (`model_in_i_pwdata[3]`).
+
+Besides the latest and earliest output arrival, the report of every unit gives the latest arrival of the outputs launched by its registers (paths from the clock pins of `all_registers`), the latest path of every output, and the outputs that an input reaches without a register (feedthrough outputs). A feedthrough output arrives as late as the unit's inputs allow, so the registered figure does not cover it. Its port model starts it at a flip-flop named `model_through_<bit>`, and the top's report lists every endpoint that each such flip-flop reaches. The summary then checks the budgets that join the two:
 
 | path | bound checked | limit |
 | --- | --- | --- |
-| unit output to unit input | latest output arrival of any child plus the modelled glue delay | input budget, 0.3 T |
-| unit output to block output | latest output arrival of any child plus the modelled glue delay | 0.7 T |
+| unit output to unit input | latest registered output arrival of any child plus the modelled glue delay | input budget, 0.3 T |
+| unit output to a register of the top | latest registered output arrival of any child plus the modelled glue delay | required time of the register |
+| unit output to block output | latest output arrival of any child, feedthrough outputs included, plus the modelled glue delay | 0.7 T |
 | block input to unit input | block input budget plus the glue delay | input budget, 0.3 T |
 | earliest unit output (hold) | earliest output arrival of any child | 20 ps |
+| feedthrough output of a child | every endpoint it reaches at the top | block outputs only |
 
-The model's clock-to-output delay is counted on top of the child's own output arrival, so the first two bounds are pessimistic by about one clock-to-output delay. The timing report of each child also lists outputs that are reached from an input without a register (`feedthrough`).
+The registered figure covers an output that no input reaches only if every path to it starts at a register, so the summary fails any such output whose latest path arrives later than that figure. It also fails when the top's report holds a different number of feedthrough outputs than the children's reports, counted once per instance, and it names both pins of every feedthrough output that reaches a unit input or a register of the top. The model's clock-to-output delay is counted on top of the child's own output arrival, so the first three bounds are pessimistic by about one clock-to-output delay.
 
 ## Targets and variables
 
@@ -52,8 +70,8 @@ Run it with `make -j2 synth` to keep two flow runs at a time.
 | `hier/<top>/units.json` | every unit with its module, instance count, absorbed modules, children and macros |
 | `units/<unit>.rtlil` | the unit's synthesis input |
 | `<unit>/netlist.v`, `<unit>/synth.log`, `<unit>/synth_time.txt` | netlist, flow log, and run time and peak memory of the flow run |
-| `<unit>/timing.rpt`, `<unit>/sta_time.txt` | worst setup and hold slack per corner, worst paths, every failing endpoint with its startpoint, output arrival times, feedthrough outputs, and run time and peak memory of the timing run |
-| `<top>/models.v` | port models of the top's children (`TOP_TIMING=modules`) |
+| `<unit>/timing.rpt`, `<unit>/sta_time.txt` | worst setup and hold slack per corner, worst paths, every failing endpoint with its startpoint, output arrival times (all outputs, registered outputs and each output), feedthrough outputs, for the top the endpoints of every feedthrough output of its children, and run time and peak memory of the timing run |
+| `<top>/models.v` | port models of the top's children, with their feedthrough outputs (`TOP_TIMING=modules`) |
 | `summary_<top>.txt` | one line per unit (instances, standard cells and macros of the unit itself, run times, peak memory, slack) and the cell total of the design |
 
 ## Equivalence
@@ -362,4 +380,6 @@ These units are not laid out on this machine. Cells are counted with every unit 
 
 Constants are not propagated across unit boundaries, so a port tied off in a parent still drives logic in the child. ABC maps a parent without the arrival times at its children's outputs. Cell counts are those of synthesis, before `repair_design` adds buffers.
 
-A block is fixed once its run has ended. A parent times the paths into and out of each block through the block's timing models but cannot repair a path inside a block, and a block that fails timing at its pins inside a parent needs a new run of its own. A parent routes over its blocks on its top layer only, which runs in one direction, so every wire to a block pin that faces another block or a far port runs through the gaps between blocks, and a parent with many block pins (`crb_regs`, 4,096 block pins and 4,527 ports) depends on the halo rule under Floorplan for its global route. Whole units route on four layers (M2 to M5), which leaves the dense whole units less routing room than the six layers of the flow's default. A unit above the whole limit whose own netlist is itself large (`crb_duc_carrier`, `crb_align`, `crb_corr_accum`, `crb_solver`, `crb_lut_synth`) is still one flat run for its own cells, with memory and run time to match. A unit whose core follows its macros or its pins rather than its cells (`crb_adapt_seq`, `crb_cfr_mem_port`) is laid out larger than it would be inside a floorplan of the block, with longer wires between its pins and its cells.
+Hold into the top's own registers is timed from the port models' clock-to-output delay, not from the earliest output arrival of the children, and the summary does not compare the two. In `make synth` of revision `450b4ab` the earliest output of any child leaves at 35.3 ps at BC, and the earliest modelled path reaches a register of the top at 29.8 ps with the model's clock-to-output delay included, so the check was conservative in that run.
+
+A block is fixed once its run has ended. A parent times the paths into and out of each block through the block's timing models but cannot repair a path inside a block, and a block that fails timing at its pins inside a parent needs a new run of its own. A parent routes over its blocks on its top layer only, which runs in one direction, so every wire to a block pin that faces another block or a far port runs through the gaps between blocks, and a parent with many block pins (`crb_regs`, 4,096 block pins and 4,527 ports) depends on the halo rule under Floorplan for its global route. Whole units route on four layers (M2 to M5), which leaves the dense whole units less routing room than the six layers of the flow's default. Two units keep more than 40,000 cells of their own after the cuts of Units, because their logic has no submodule to cut at (`crb_duc_x3` with 63,122 and `crb_lut_synth` with 42,128 cells), and each is one flat run for its own cells, with memory and run time to match. A unit whose core follows its macros or its pins rather than its cells (`crb_adapt_seq`, `crb_cfr_mem_port`) is laid out larger than it would be inside a floorplan of the block, with longer wires between its pins and its cells.
