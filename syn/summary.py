@@ -225,14 +225,17 @@ def main():
                 latest = report["arrival"]["max", corner]
                 if latest is not None and (not every or abs(max(every.values()) - latest) > 0.005):
                     problems.append(f"FAIL {child}: the outputs at {corner} do not agree with the latest output arrival")
-                for output, arrival in sorted(every.items()):
-                    if output in report["feedthrough"]:
-                        continue
-                    if registered is None or arrival > registered + 0.005:
-                        problems.append(
-                            f"FAIL {child}: output {output} arrives at {arrival:.1f} ps at {corner}, "
-                            "later than every output launched by a register, and no input reaches it"
-                        )
+                late = [
+                    (arrival, output)
+                    for output, arrival in every.items()
+                    if output not in report["feedthrough"] and (registered is None or arrival > registered + 0.005)
+                ]
+                if late:
+                    arrival, output = max(late)
+                    problems.append(
+                        f"FAIL {child}: {len(late)} outputs that no input reaches arrive after every registered output "
+                        f"at {corner}, worst {output} at {arrival:.1f} ps"
+                    )
 
         # a feedthrough output may go to block outputs only
         expected = 0
