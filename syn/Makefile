@@ -128,7 +128,8 @@ EQUIV_JOBS ?= 4
 equiv: $(HIER)/units.mk
 	rm -rf $(EQUIV_DIR)/tree $(EQUIV_DIR)/base && mkdir -p $(EQUIV_DIR)/tree
 	git -C $(SYN_DIR)/.. archive $(EQUIV_BASE) rtl syn | tar -x -C $(EQUIV_DIR)/tree
-	$(MAKE) --no-print-directory -C $(EQUIV_DIR)/tree/syn hier BUILD=$(EQUIV_DIR)/base > $(EQUIV_DIR)/base.log
+	# the base is cut into the units of the tree, so that they pair by instance
+	$(MAKE) --no-print-directory -C $(EQUIV_DIR)/tree/syn hier BUILD=$(EQUIV_DIR)/base UNITS="$(UNITS)" > $(EQUIV_DIR)/base.log
 	python3 $(SYN_DIR)/equiv.py --old $(EQUIV_DIR)/base --new $(abspath $(BUILD)) --renames $(SYN_DIR)/equiv_renames.txt --unmatched $(SYN_DIR)/equiv_unmatched.txt \
 	  --jobs $(EQUIV_JOBS) --work $(EQUIV_DIR)/work | tee $(EQUIV_DIR)/summary.txt
 
