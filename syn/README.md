@@ -8,7 +8,13 @@
 
 A unique module is a unit, with a flow run of its own, when it is instantiated more than once anywhere in the design or when its module is listed in `UNITS`. Every other module is flattened into the unit that instantiates it. The split stops with an error if a unique module would be mapped in more than one run. Memory macros stay black boxes and are read from their Liberty views.
 
-Layout takes one unit at a time, so a unit should hold no more than about 40,000 standard cells of its own. The largest units are therefore cut at their submodules, which are listed in `UNITS` for that reason. Every module that was cut drives its outputs from registers. The table gives the own cells of `make synth` on revision `450b4ab` (RTL unchanged since `15fe05e`), before and after the cuts.
+A unit is synthesized from its own RTLIL, in which the units below it are empty black boxes with exactly their elaborated ports. `unit_canon.tcl` takes the place of the flow's canonicalize step and the flow's `do-yosys` step maps the unit with `SYNTH_HIERARCHICAL=0`. The unit netlist contains one module, and a parent's netlist instantiates its children by their unit names, so the netlists of a unit and of every unit below it form a complete hierarchical netlist.
+
+The flow's own `SYNTH_BLACKBOXES` is not used. It passes `--blackboxed-module` to read_slang, which keeps each instance's parameters on the cell but declares the black box with the default parameter values. `hierarchy` then truncates every port whose width depends on a parameter (warning `Resizing cell port`).
+
+Because units are named by content, units of several tops can share one build folder. The elaborated text is deterministic for a given set of sources, but a change to the file list can renumber ports and reorder cells, so units whose logic did not change may still get new names and be synthesized again. The sources are tracked by content (`hier/<top>/sources.md5`), not by modification time, and so is the `UNITS` list (`hier/<top>/units.txt`). A unit's name does not change when a module below it becomes a unit, so its synthesis input is written again whenever its list of absorbed modules and black boxes changes, and only then. Without that, the parent's old netlist would still contain the new unit's logic and the module would be mapped twice.
+
+Layout takes one unit at a time, so a unit should hold no more than about 40,000 standard cells of its own. The largest units are therefore cut at their submodules, which are listed in `UNITS` for that reason. Every module that was cut drives its outputs from registers. The table gives the own cells before the cuts from `make synth` on revision `15fe05e` and after them from `make synth` on revision `450b4ab`, whose RTL is the same.
 
 | unit | own cells before | modules made units, own cells | own cells after |
 | --- | --- | --- | --- |
@@ -20,13 +26,7 @@ Layout takes one unit at a time, so a unit should hold no more than about 40,000
 
 Two units stay above the size, because their own logic has no submodule to cut at. The x3 interpolator (`crb_duc_x3`) is one module of 63,371 cells, and `crb_lut_synth` keeps 42,128 cells of its own next to its step and conversion units, which were units already.
 
-Timed alone with the port budgets, every new unit meets setup at both corners, the closest being `crb_align_gain_sum` at +487.5 ps at WC. Every one meets hold except `crb_solver_work`, whose working memory banks take address and enable pins from the unit's inputs, so it fails hold when timed alone as the cancellation unit does (Verification, Known failures).
-
-A unit is synthesized from its own RTLIL, in which the units below it are empty black boxes with exactly their elaborated ports. `unit_canon.tcl` takes the place of the flow's canonicalize step and the flow's `do-yosys` step maps the unit with `SYNTH_HIERARCHICAL=0`. The unit netlist contains one module, and a parent's netlist instantiates its children by their unit names, so the netlists of a unit and of every unit below it form a complete hierarchical netlist.
-
-The flow's own `SYNTH_BLACKBOXES` is not used. It passes `--blackboxed-module` to read_slang, which keeps each instance's parameters on the cell but declares the black box with the default parameter values. `hierarchy` then truncates every port whose width depends on a parameter (warning `Resizing cell port`).
-
-Because units are named by content, units of several tops can share one build folder. The elaborated text is deterministic for a given set of sources, but a change to the file list can renumber ports and reorder cells, so units whose logic did not change may still get new names and be synthesized again. The sources are tracked by content (`hier/<top>/sources.md5`), not by modification time, and so is the `UNITS` list (`hier/<top>/units.txt`). A unit's name does not change when a module below it becomes a unit, so its synthesis input is written again whenever its list of absorbed modules and black boxes changes, and only then. Without that, the parent's old netlist would still contain the new unit's logic and the module would be mapped twice.
+Timed alone with the port budgets, every new unit meets setup at both corners, the least slack being +487.5 ps at WC in `crb_align_gain_sum`. Every one meets hold except `crb_solver_work`, whose working memory banks take address and enable pins from the unit's inputs, so it fails hold when timed alone as the cancellation unit does (Verification, Known failures).
 
 ## Timing
 
