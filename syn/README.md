@@ -189,192 +189,20 @@ A finished run is not made again while its inputs are unchanged, and a failed or
 
 ### Layout results
 
-This run laid out the units in scope of revision `4fb80ae` at the 2.71267 ns clock, from unit netlists that `make synth` synthesized in the same build folder. The folder was new, so every unit was synthesized. The first three runs (`crb_stats`, `crb_band_split` and `crb_protect_chain`) started on the netlists of revision `478b639`, before the output clip of the last CFR stage and the clip counter of the chain registers were merged. Their units have the same names, and so the same elaborated text, at `4fb80ae`. The units whose names changed with the clip were laid out from the netlists of `4fb80ae` only: `crb_regs`, `crb_regs_chain`, `crb_cfr_peak_detect`, the new `crb_cfr_clip`, and `crb_cfr_rsqrt`, which is now a unit because the clip instantiates it besides the detector. Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair and without fill and tap cells, for routed units, and the synthesis count otherwise. Core area and utilization are those of the routed layout, or those of the floorplan rule for units that were not routed (utilization then counts the synthesis cell area and the macros). Run time is the wall-clock time of one flow run with two threads, including the time it was held. Peak memory is that of the largest step for routed units, and the resident size that the memory guard last saw for the runs ended by hand.
+The runs below were made under the rule above, on the netlists of revision `15fe05e`, before the hold buffers of the memory wrappers, the statistics change and the additional units of the split. Every unit in the table except `crb_cfr_mem_port` keeps its name, and so its netlist, in the current tree. `crb_cfr_mem_port` holds a memory wrapper, which now has its hold buffers, so its row describes the unit before that change. Each run used two threads. The machine (8 cores, 23 GB) was shared with synthesis, test builds and `.ci/run`, at load averages of 5 to 17. Cells are counted after routing without fill and tap cells, and slack is in ps after routing with extracted parasitics and the propagated clock. Run time is the wall-clock time of the flow run, and peak memory that of its largest step.
 
-Three flow runs with two threads each ran at a time from 00:55, taken largest first from a queue into which the changed units were put first once their netlists were ready, with a deadline (`PNR_DEADLINE`) of 03:20. The machine has 8 cores and 23 GB and was shared with other engineers' simulation builds and, from 01:05 to 01:37, with the timing runs of `make synth` for the new revisions, at load averages of up to 13. A guard held (SIGSTOP) the youngest run when free memory fell under 3 GB or the running layouts held more than 17 GB, and resumed the oldest held run above 3.5 GB. Runs were held from 01:30 to 01:38 while the chain was timed, the last five minutes because of a flaw in the guard's resume rule that was then fixed. Three detailed routes of the largest units did not fit together. At 01:48 those of `crb_band_split` (9.7 GB), `crb_protect_chain` (6.5 GB) and `crb_stats` (5.0 GB and growing) left 1.8 GB, and at 02:29 those of `crb_cfr_peak_detect` (9.4 GB), `crb_regs` (7.6 GB) and `crb_cfr_clip` (4.4 GB) left 1.4 GB with all three runs held. Each time the youngest detailed route was ended by hand so that the other two could finish.
+| run | layout | top layer | cells | blocks | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) | peak memory (MB) |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| crb_protect_chain | whole | M5 | 22,929 | 0 | 6,839.4 | 45.3 % | yes | 0 | 141.4 | 35.2 | 632.8 | 26.3 | 136.1 | 6,794 |
+| crb_solver_newton | whole | M5 | 16,701 | 0 | 5,138.7 | 44.1 % | yes | 0 | 458.8 | 41.4 | 1183.7 | 26.5 | 109.1 | 5,057 |
+| crb_regs_chain | whole | M5 | 14,371 | 0 | 4,494.5 | 45.9 % | yes | 0 | 306.8 | 34.0 | 1113.8 | 24.7 | 80.9 | 5,051 |
+| crb_cfr_mem_port | whole | M5 | 583 | 0 (one memory macro) | 2,667.8 | 16.8 % | yes | 0 | 1661.3 | 39.3 | 1789.0 | 21.4 | 11.9 | 1,522 |
+| crb_sat_counter | whole | M5 | 223 | 0 | 67.4 | 45.6 % | yes | 0 | 1448.5 | 59.9 | 1677.6 | 42.0 | 6.2 | 1,085 |
+| crb_regs_chain, with `PNR_WHOLE_CELLS` at 10,000 | blocks | M6 | 10,973 | 20 x crb_sat_counter | 12,332.3 | 37.1 % | yes | 0 | 226.9 | 41.2 | 1070.6 | 29.6 | 114.6 | 6,306 |
 
-| unit | cells | macros | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) | peak memory (MB) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| crb_regs | 56,196 | 0 | 18,603.1 | 43.2 % | ended by hand at 02:31 in detailed route (10 % of the 0th iteration) to free memory, last stage completed: global route. Setup WC +675.8 ps and hold +25.8 ps after global route |  |  |  |  |  | 42.3 | about 7,600 |
-| crb_stats | 44,107 | 0 | 13,692.4 | 44.4 % | ended by hand at 01:48 in detailed route (10 % of the 0th iteration) to free memory, last stage completed: global route. Setup WC +1.67 ps after clock tree synthesis and -4.78 ps (total -19.6 ps) after global route, on the saturation counters |  |  |  |  |  | 53.8 | about 5,000 |
-| crb_cfr_peak_detect | 35,975 | 0 | 11,816.1 | 45.7 % | yes | 0 | 1,021.7 | 34.0 | 1,494.3 | 27.0 | 59.3 | 10,536 |
-| crb_band_split | 35,251 | 0 | 11,455.0 | 45.1 % | yes | 0 | 1,068.2 | 31.1 | 1,454.1 | 23.8 | 78.9 | 10,388 |
-| crb_protect_chain | 22,998 | 0 | 6,839.4 | 45.2 % | yes | 0 | 141.4 | 33.1 | 620.9 | 26.2 | 62.8 | 6,851 |
-| crb_capture | 19,411 | 16 | 123,586.9 | 45.8 % | stopped at the deadline in detailed route (0th iteration 30 % done, 910 violations), last stage completed: global route. Setup +360.4 ps and hold +15.3 ps after global route |  |  |  |  |  | 25.6 |  |
-| crb_dpd_branch | 19,386 | 4 | 9,053.8 | 41.7 % | stopped at the deadline in detailed route (1st iteration 20 % done, 3,282 violations), last stage completed: global route. Setup +572.5 ps and hold +26.6 ps after global route |  |  |  |  |  | 21.9 |  |
-| crb_solver_newton | 17,204 | 0 | 5,168.3 | 44.8 % | started at 03:08 and stopped at the deadline at the start of detailed route, last stage completed: global route. Setup +407.8 ps and hold +25.0 ps after global route |  |  |  |  |  | 11.1 |  |
-| crb_align_corr_lane | 16,252 | 0 | 4,497.7 | 44.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_cfr_pulse_gen | 16,024 | 1 | 5,312.0 | 43.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_oc_farrow | 15,482 | 0 | 4,297.4 | 44.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_align_farrow | 15,072 | 0 | 4,234.3 | 44.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_cfr_clip | 14,554 | 0 | 4,361.5 | 44.9 % | yes | 0 | 354.5 | 37.5 | 1,144.7 | 26.7 | 26.6 | 4,676 |
-| crb_regs_adapt | 14,161 | 0 | 4,588.4 | 43.8 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_regs_chain | 14,386 | 0 | 4,494.5 | 46.0 % | yes | 0 | 296.0 | 38.8 | 1,110.5 | 28.1 | 37.2 | 5,156 |
-| crb_dpd_mag | 12,597 | 0 | 3,552.6 | 44.7 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_oc_correct | 11,402 | 0 | 3,117.4 | 44.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_accum_lane | 8,820 | 0 | 2,431.5 | 44.5 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_band_rail | 8,289 | 0 | 2,529.5 | 43.7 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_cfr_cancel (2be049dd2f), without its pulse generators | 7,561 | 1 | 7,289.7 | 20.9 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_cfr_cancel (74e78fec98), without its pulse generators | 7,561 | 1 | 7,289.7 | 20.9 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_cfr_cancel (ff4155591a), without its pulse generators | 7,561 | 1 | 7,289.7 | 20.9 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_stats_power | 7,187 | 0 | 1,975.9 | 44.5 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_accum_basis_value | 6,867 | 0 | 1,907.9 | 39.4 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_solver_fmul | 5,922 | 0 | 1,737.9 | 44.5 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_solver_umul | 5,453 | 0 | 1,580.4 | 44.4 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_dpd_sum | 5,264 | 0 | 2,071.8 | 42.0 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_cfr_rsqrt | 5,138 | 0 | 1,455.5 | 44.9 % | yes | 0 | 1,213.5 | 58.2 | 1,692.2 | 32.1 | 12.9 | 2,218 |
-| crb_duc_sincos | 5,011 | 0 | 1,344.5 | 44.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_adapt_seq | 3,837 | 0 | 9,914.2 | 5.6 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_axi_mem | 3,218 | 0 | 1,097.7 | 39.3 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_lut_synth_step | 2,856 | 0 | 867.6 | 41.3 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_solver_fadd | 1,996 | 0 | 637.1 | 43.7 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_solver_fix2sf | 1,154 | 0 | 418.1 | 43.5 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_lut_synth_conv | 659 | 0 | 222.1 | 42.2 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_ram_1rw | 505 | 8 | 55,368.7 | 49.0 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_adapt_own | 504 | 0 | 205.8 | 37.0 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_cfr_mem_port | 307 | 1 | 2,683.8 | 15.7 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_dac_port | 304 | 0 | 131.1 | 37.3 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_sat_counter | 190 | 0 | 70.0 | 41.1 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
-| crb_timing | 31 | 0 | 13.8 | 40.2 % | not started, no time left before the deadline |  |  |  |  |  |  |  |
+The last row is a test of the runs with blocks at a threshold below the default, so that `crb_regs_chain` is laid out from its own netlist with its twenty saturation counters as blocks from the abstract of the `crb_sat_counter` run. Its power grid connects every block from M6 to the block's M5 pins (two to four vias per net inside each block outline, and `check_power_grid` finds every power shape connected), and the worst hold into a block pin is +79.9 ps at BC. The same unit laid out whole at the default threshold is the third row. `crb_regs_chain` of the third row was laid out by the make rules before the abstract step was added, with the same settings and core, so it has no abstract, and its parent `crb_regs` can start only after the run is repeated.
 
-Of the 41 units in scope, 6 routed with no router violation, no unrouted net and positive setup and hold slack at both corners: `crb_cfr_peak_detect`, `crb_band_split`, `crb_protect_chain`, `crb_cfr_clip`, `crb_regs_chain` and `crb_cfr_rsqrt`. Two were ended by hand in detailed route, three were stopped at the deadline, and the other 30 were not started, among them every unit with macros except `crb_capture` and `crb_dpd_branch`. `make pnr` therefore fails. `crb_cfr_peak_detect` and `crb_protect_chain` had not finished a layout on this machine before, and the detailed route of `crb_band_split`, which the kernel had killed for memory in its earlier run, completed at 10.4 GB. The routed units ended at 44.9 to 46.0 % utilization.
-
-`crb_stats` misses setup at the new clock. Its saturation counters met setup at WC after clock tree synthesis with +1.67 ps, but after global route the worst path, from the command input `i_reg_cmd[39]` to `g_chain[3].g_carrier[3].g_sat[1].u_counter/count_r[30]`, had -4.78 ps (total -19.6 ps), where the run at 2.713 ns kept +0.045 ps. Its detailed route was ended because the unit could not have passed. `crb_regs` met setup after global route with +675.8 ps and was ended at 10 % of its first detailed route iteration, 49 minutes before the deadline. Clock tree synthesis of `crb_capture` left no hold violation this time (+25.1 ps after repair, +15.3 ps after global route), where part A of the 15 % run had left -96 ps at a capture buffer macro pin, but its layout was stopped in detailed route, so its hold at the macro pins after routing is not known.
-
-#### Run of revision 3ef5aa1 at 2.713 ns
-
-The run before this one laid out the units of revision `3ef5aa1` with the same floorplan rule at the old clock of 2.713 ns, on a machine at load averages of 19 to 32. It stopped its four largest runs by hand and did not start 19 units. The units that it routed and that this run did not lay out are listed below. Their figures were taken at 2.713 ns on the netlists of that revision, so they are not results at the current clock, and these units have no layout at 2.71267 ns. Every one of them routed with no router violation, no unrouted net and positive slack at both corners. Hold at BC into the pulse software copy macro of `crb_cfr_mem_port` (request register to chip enable pin) closed at +20.1 ps.
-
-| unit | cells | macros | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) | peak memory (MB) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| crb_solver_umul | 5,438 | 0 | 1,564.6 | 45.2 % | yes | 0 | 520.9 | 65.6 | 1,235.0 | 33.0 | 9.1 | 2,192 |
-| crb_duc_sincos | 4,800 | 0 | 1,334.5 | 44.4 % | yes | 0 | 1,137.2 | 42.9 | 1,504.4 | 31.4 | 12.9 | 2,138 |
-| crb_dpd_sum | 5,715 | 0 | 1,922.6 | 46.8 % | yes | 0 | 1,113.7 | 43.3 | 1,515.0 | 31.3 | 11.3 | 2,479 |
-| crb_dpd_mag | 3,887 | 0 | 1,077.9 | 45.4 % | yes | 0 | 408.5 | 64.6 | 1,191.7 | 32.0 | 10.0 | 1,896 |
-| crb_axi_mem | 3,561 | 0 | 1,088.6 | 42.8 % | yes | 0 | 1,299.3 | 31.6 | 1,587.6 | 28.2 | 11.0 | 3,289 |
-| crb_lut_synth_step | 3,200 | 0 | 856.6 | 45.5 % | yes | 0 | 644.4 | 34.1 | 1,312.9 | 24.2 | 8.6 | 3,382 |
-| crb_solver_fadd | 2,042 | 0 | 625.1 | 46.1 % | yes | 0 | 910.0 | 38.7 | 1,412.1 | 28.7 | 7.8 | 1,666 |
-| crb_solver_fix2sf | 1,253 | 0 | 412.2 | 46.6 % | yes | 0 | 1,201.6 | 35.2 | 1,572.1 | 28.1 | 8.4 | 3,242 |
-| crb_lut_synth_conv | 745 | 0 | 215.7 | 46.5 % | yes | 0 | 1,276.6 | 32.2 | 1,607.8 | 26.4 | 11.6 | 1,209 |
-| crb_cfr_mem_port | 587 | 1 | 2,667.8 | 16.9 % | yes | 0 | 1,637.0 | 36.6 | 1,774.6 | 20.1 | 13.3 | 1,296 |
-| crb_dac_port | 417 | 0 | 126.1 | 44.1 % | yes | 0 | 1,516.4 | 89.5 | 1,710.7 | 54.1 | 10.2 | 1,143 |
-| crb_adapt_own | 410 | 0 | 114.3 | 46.4 % | yes | 0 | 984.4 | 58.9 | 1,036.4 | 39.4 | 10.1 | 1,116 |
-| crb_sat_counter | 223 | 0 | 67.4 | 46.8 % | yes | 0 | 1,452.5 | 56.8 | 1,682.6 | 41.0 | 7.7 | 1,088 |
-| crb_timing | 41 | 0 | 12.7 | 48.9 % | yes | 0 | 1,755.1 | 41.7 | 1,830.1 | 31.1 | 7.4 | 941 |
-
-#### Run at 15 % utilization
-
-The run before the floorplan rule was made in two parts with the rules of `make pnr`, on unit netlists from `make synth` whose units in scope carry the same names, derived from their elaborated text, as those of the released RTL. Part A ran on revision `babb317` (the RTL of `90c21f1`), part B on revision `6b22115` with the settings above. Part B ran the units that part A had not routed, except the eight largest, each of which had needed 7 to 9.3 GB and more than two hours without finishing its detailed route in part A. Slack is in ps after routing, with extracted parasitics and the propagated clock. Cells are the standard cells of the unit and of every unit below it, after the flow's buffering and timing repair and without fill and tap cells, for routed units, and the synthesis count otherwise. Run time is the wall-clock time of one flow run with two threads, and peak memory is that of its largest step. The machine has 8 cores and 23 GB. In both parts it was shared with test builds, `.ci/run` and, in part A, a gate-level build of the reduced top, at load averages of 12 to 30.
-
-Part A started the runs largest first, five to seven at a time, with a deadline of 09:55 for the first seven and 10:10 for later ones. None of the large units reached the end of detailed routing. The kernel killed the detailed route of `crb_dpd_branch` for memory when four detailed routes of 3.5 to 7.3 GB ran together, two units were stopped at the start of detailed route and three in clock tree synthesis or global route to free memory, and the two routes that were kept could not finish before their deadline. `crb_adapt_seq` failed in pin placement (3,223 pins against 2,588 positions at two-track spacing), which led to the one-track spacing of `PLACE_PINS_ARGS`.
-
-Part B started at 10:22 with `crb_cfr_pulse_gen`, then the other units largest first, up to six runs at a time, with a deadline of 14:40. The detailed routes of units of 11,000 to 16,000 cells took 5.3 to 7.3 GB each. When five ran together beside the test builds, memory ran out: the kernel killed `crb_oc_farrow` once, and a guard that ends the youngest detailed route below 1 GB of free memory ended `crb_regs_chain` twice, `crb_oc_farrow` once more and `crb_accum_basis_value` once. `crb_regs_adapt` was held (SIGSTOP) in global route from 11:05 to 11:26 for the same reason, which its run time includes. `crb_accum_basis_value` was run again and `crb_regs_chain` a third time. At 14:10 the runs not yet started (two of the three cancellation variants and the capture grid `crb_ram_1rw`, 108 minutes in the earlier run) were left out, because none could finish before 14:40, and at 14:22 the four runs that could not finish either were stopped by hand to give the machine to `.ci/run`.
-
-| unit | part | cells | macros | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) | peak memory (MB) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| crb_regs | A | 51,224 | 0 | stopped by hand at 09:00 in global route, to free memory and CPU for the runs further on; clock tree synthesis and its timing repair had completed | | no | | | | | | 109.8 | |
-| crb_stats | A | 44,126 | 0 | stopped by hand at 09:00 in clock tree timing repair, setup WNS -319 ps (from -845 ps) on 2,824 counter flip-flops after clock tree synthesis | | no | | | | | | 109.8 | |
-| crb_cfr_peak_detect | A | 35,178 | 0 | stopped by hand at 09:07 at the start of detailed route, so that the two detailed routes further on keep their memory | | no | | | | | | 115.2 | |
-| crb_protect_chain | A | 23,310 | 0 | stopped by hand at 09:31 in detailed route (0th iteration 80 % done with 2,067 violations, 9.3 GB), because it could not finish before its deadline of 09:55 and its memory was needed | | no | | | | | | 98.7 | |
-| crb_capture | A | 19,578 | 16 | stopped by hand at 09:00 after clock tree synthesis, which left -96 ps of hold at a capture buffer macro pin after repair | | no | | | | | | 108.2 | |
-| crb_solver_newton | A | 17,204 | 0 | stopped by hand at 09:31 in detailed route (1st optimization iteration 50 % done with 1,625 violations, 7.2 GB), because it could not finish before its deadline of 09:55 and its memory was needed | | no | | | | | | 97.2 | |
-| crb_dpd_branch | A | 16,303 | 4 | killed by the kernel for memory at 09:05 in detailed route (7.3 GB, first optimization iteration, 2,493 violations after the initial route) | | no | | | | | | 114.7 | |
-| crb_align_corr_lane | A | 16,252 | 0 | stopped by hand at 09:07 at the start of detailed route, so that the two detailed routes further on keep their memory | | no | | | | | | 46.1 | |
-| crb_cfr_pulse_gen | B | 16,660 | 1 | 15,392.1 | 15.5 % | yes | 0 | 480.6 | 43.6 | 1690.6 | 13.5 | 87.0 | 7,173 |
-| crb_oc_farrow | B | 15,482 | 0 | killed in detailed route for memory twice (by the kernel at 11:03 at 5.7 GB, and by the memory guard at 12:31 in its second run); not run a third time, because a run takes about 75 minutes | | no | | | | | | 36.3 | |
-| crb_align_farrow | B | 15,289 | 0 | 12,567.3 | 15.3 % | yes | 0 | 346.2 | 102.8 | 1144.9 | 48.1 | 75.6 | 6,858 |
-| crb_regs_adapt | B | 15,697 | 0 | 13,642.7 | 16.1 % | yes, but setup WC slack -16.7 ps | 0 | -16.7 | 45.0 | 949.9 | 32.2 | 142.3 | 7,434 |
-| crb_regs_chain | B | 12,455 | 0 | ended in detailed route by the memory guard at 11:10 and 12:25; its third run was stopped by hand at 14:22 in global route, because it could not finish before 14:40 and the machine was needed for .ci/run | | no | | | | | | 49.7 | |
-| crb_oc_correct | B | 11,648 | 0 | 9,265.0 | 15.3 % | yes | 0 | 223.3 | 58.6 | 1093.3 | 37.5 | 54.4 | 5,399 |
-| crb_accum_lane | B | 9,091 | 0 | 7,196.8 | 15.5 % | yes | 0 | 1046.7 | 21.9 | 1706.5 | 24.8 | 40.1 | 6,111 |
-| crb_cfr_cancel (without its pulse generators) | B | 9,394 | 1 | 10,109.9 | 16.8 % | yes | 0 | 755.6 | 18.8 | 962.1 | 5.9 | 66.4 | 5,219 |
-| crb_cfr_cancel (without its pulse generators) | A, B | 7,561 | 1 | not started in either part | | | | | | | | | |
-| crb_cfr_cancel (without its pulse generators) | A, B | 7,561 | 1 | not started in either part | | | | | | | | | |
-| crb_stats_power | B | 7,489 | 0 | 5,846.7 | 15.6 % | yes | 0 | 1143.1 | 36.1 | 1726.0 | 26.6 | 86.2 | 3,736 |
-| crb_accum_basis_value | B | 6,867 | 0 | ended in detailed route by the memory guard at 12:24; run again from 13:32 and stopped at the deadline of 14:40 in detailed route | | no | | | | | | 67.8 | |
-| crb_solver_fmul | B | 6,066 | 0 | 5,134.9 | 15.5 % | yes | 0 | 493.8 | 43.5 | 1222.9 | 26.7 | 78.2 | 4,195 |
-| crb_solver_umul | B | 5,601 | 0 | 4,651.5 | 15.5 % | yes | 0 | 551.9 | 50.3 | 1238.3 | 31.6 | 67.4 | 3,612 |
-| crb_duc_sincos | B | 5,095 | 0 | 3,974.7 | 15.5 % | yes | 0 | 1251.6 | 57.2 | 1598.1 | 30.9 | 74.3 | 2,820 |
-| crb_dpd_sum | B | 5,643 | 0 | 5,338.0 | 16.8 % | yes | 0 | 1042.2 | 44.9 | 1498.3 | 28.0 | 98.8 | 4,645 |
-| crb_dpd_mag | B | 4,170 | 0 | 3,316.7 | 15.5 % | yes | 0 | 523.3 | 63.6 | 1247.7 | 30.0 | 53.0 | 5,876 |
-| crb_adapt_seq | B | 3,705 | 0 | placed its pins one track apart and was stopped at the deadline of 14:40 in detailed route (30 % of an optimization iteration, 90 violations) | | no | | | | | | 83.2 | |
-| crb_axi_mem | B | 3,215 | 0 | started at 14:03 and stopped by hand at 14:22 in global placement, because it could not finish before 14:40 and the machine was needed for .ci/run | | no | | | | | | 18.3 | |
-| crb_lut_synth_step | B | 2,856 | 0 | started at 14:06 and stopped by hand at 14:22 in floorplan, for the same reason | | no | | | | | | 13.7 | |
-| crb_solver_fadd | B | 1,996 | 0 | started at 14:08 and stopped by hand at 14:22 in floorplan, for the same reason | | no | | | | | | 9.9 | |
-| crb_solver_fix2sf | A | 1,287 | 0 | 1,200.0 | 16.3 % | yes | 0 | 1203.0 | 30.9 | 1572.7 | 26.1 | 33.7 | 1,684 |
-| crb_lut_synth_conv | A | 783 | 0 | 611.6 | 17.2 % | yes | 0 | 1283.6 | 35.1 | 1604.8 | 28.1 | 23.1 | 1,318 |
-| crb_ram_1rw | A | 505 | 8 | stopped by hand at 09:36 in global placement, because its run (108 min in the earlier run) could not finish before the deadline of 10:10; left out of part B for the same reason | | no | | | | | | 20.9 | |
-| crb_cfr_mem_port | A | 684 | 1 | 2,783.4 | 16.4 % | yes | 0 | 1673.1 | 38.8 | 1791.8 | 23.8 | 27.8 | 1,338 |
-| crb_dac_port | A | 453 | 0 | 320.4 | 18.8 % | yes | 0 | 1669.0 | 41.7 | 1789.3 | 30.7 | 22.1 | 1,197 |
-| crb_adapt_own | A | 434 | 0 | 291.2 | 19.0 % | yes | 0 | 984.2 | 58.3 | 1036.6 | 38.8 | 20.9 | 1,192 |
-| crb_sat_counter | A | 233 | 0 | 185.9 | 17.3 % | yes | 0 | 1526.9 | 55.3 | 1714.0 | 40.1 | 17.3 | 1,150 |
-| crb_timing | A | 42 | 0 | 34.0 | 18.7 % | yes | 0 | 1753.5 | 41.7 | 1829.3 | 31.2 | 9.0 | 989 |
-
-Of the 37 units in scope, 18 were routed with no router violation, no unrouted net and positive setup and hold slack at both corners, 7 in the first part and 11 in the second. `make pnr` therefore fails.
-
-Three findings of that run led to the floorplan rule. `crb_regs_adapt` routed with no violation but missed setup by 16.7 ps at WC, on a core laid out at 16 % utilization. In part A the counters of `crb_stats` missed setup by up to 845 ps after clock tree synthesis, with 2,824 failing endpoints, and repair had brought that to -319 ps when the run was stopped. Before placement both units meet setup, so the paths most likely grow with the distances of a sparse core. Clock tree synthesis of `crb_capture` left a hold violation of 96 ps at a pin of a capture buffer macro after repair. Memory, not the flow, stopped most of the remaining units: a detailed route at 15 % utilization takes 5 to 9 GB for 11,000 to 23,000 cells.
-
-Hold at BC on flip-flop to memory macro pins, which fails by up to 2.3 ps before placement, closes after clock tree synthesis, repair and routing wherever it was laid out:
-
-| macro | path | hold BC after routing | unit and run |
-| --- | --- | --- | --- |
-| `fakeregfile_128x64`, pulse memory | write register to write mask pins (worst of every path into the macro) | +13.5 ps | `crb_cfr_pulse_gen`, 15 % run, part B |
-| `fakeram7_256x32`, pulse software copy | register to macro pins | +23.8 ps | `crb_cfr_mem_port`, 15 % run, part A |
-| `fakeram7_256x32`, pulse software copy | request register to address and data pins | +20.6 ps | `crb_cfr_mem_port`, earlier run |
-| `fakeregfile_128x64`, stage delay line | write address register to address pins | +7.0 ps | `crb_cfr_cancel` (8a8e5ae575), 15 % run, part B |
-| `fakeregfile_128x64`, stage delay line | unit input (the stage's sample register, 20 ps budget) to data pins | +5.9 ps | `crb_cfr_cancel` (8a8e5ae575), 15 % run, part B |
-| `fakeregfile_128x64`, stage delay line | write address register to address pins | +20.2 ps | `crb_cfr_cancel`, earlier run |
-| `fakeregfile_128x64`, stage delay line | unit input to data pins | +14.1 ps | `crb_cfr_cancel`, earlier run |
-| `fakeram7_256x32`, LUT banks | register to macro pins | not routed | `crb_dpd_branch`, killed in detailed route in part A, not run in part B |
-| `fakeram7_2048x39`, capture buffers | register to macro pins | +35.1 ps worst hold of the grid unit alone; -96 ps left after clock tree synthesis of `crb_capture` | `crb_ram_1rw` grid, earlier run; `crb_capture`, part A |
-
-The pulse generator, whose paths into the pulse memory gave the worst hold before placement (-2.3 ps on the write enable), closes at +13.5 ps at BC and +51.4 ps at WC after routing, with the worst path into the write mask pins. The flip-flop to macro hold failure of `make synth` is therefore closed by layout in every unit that holds the CFR stage memories, but the assembled stages are not laid out.
-
-#### Earlier run
-
-The run before it, on the netlists of revision `f7adb87` with `crb_cfr_cancel` made a unit, two runs at a time and smallest first, routed these units. Units marked * were run with a hold margin of 10 ps. `crb_ram_1r1w` and the `fakeram7_256x32` variant of `crb_ram_1rw` are single-macro units, which the scope no longer lays out on their own.
-
-| unit | cells | macros | core area (um2) | utilization | routed | router DRC | setup WC | hold WC | setup BC | hold BC | run time (min) |
-| --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| crb_ram_1r1w (fakeregfile_128x64) * | failed in clock tree synthesis (exit 2), last stage completed: placement | | | | no | | | | | | 2.4 |
-| crb_ram_1rw (fakeram7_256x32) | failed in clock tree synthesis (exit 2), last stage completed: placement | | | | no | | | | | | 2.3 |
-| crb_timing | 42 | 0 | 34.0 | 18.6 % | yes | 0 | 1755.1 | 40.8 | 1829.7 | 30.7 | 3.6 |
-| crb_sat_counter | 223 | 0 | 185.9 | 16.7 % | yes | 0 | 1448.3 | 70.7 | 1677.7 | 47.2 | 4.0 |
-| crb_adapt_own * | 409 | 0 | 291.2 | 18.2 % | yes | 0 | 986.3 | 58.3 | 1037.5 | 39.7 | 12.8 |
-| crb_dac_port | 417 | 0 | 320.4 | 17.5 % | yes | 0 | 1493.6 | 75.8 | 1693.9 | 47.7 | 4.0 |
-| crb_cfr_mem_port | 583 | 1 | 2,783.4 | 16.2 % | yes | 0 | 1632.4 | 37.0 | 1773.4 | 20.6 | 5.3 |
-| crb_ram_1rw (4 x 2 fakeram7_2048x39) * | 1,188 | 8 | 180,745.7 | 15.1 % | yes | 0 | 911.7 | 64.1 | 1418.3 | 35.1 | 108.3 |
-| crb_lut_synth_conv * | 717 | 0 | 611.6 | 16.3 % | yes | 0 | 1272.7 | 11.3 | 1606.5 | 15.8 | 16.1 |
-| crb_solver_fix2sf | 1,227 | 0 | 1,200.0 | 15.9 % | yes | 0 | 1206.8 | 36.6 | 1574.4 | 27.9 | 9.4 |
-| crb_solver_fadd | 2,041 | 0 | 1,833.7 | 15.7 % | yes | 0 | 951.1 | 49.4 | 1429.5 | 29.9 | 8.6 |
-| crb_lut_synth_step | 3,196 | 0 | 2,369.8 | 16.5 % | yes | 0 | 645.5 | 35.0 | 1308.0 | 25.7 | 12.4 |
-| crb_axi_mem | 3,568 | 0 | 2,840.7 | 16.5 % | yes | 0 | 1278.8 | 42.8 | 1577.3 | 32.2 | 12.6 |
-| crb_adapt_seq | stopped on request, last stage completed: floorplan | | | | no | | | | | | 1.5 |
-| crb_dpd_mag | stopped on request, last stage completed: netlist read | | | | no | | | | | | 0.5 |
-| crb_cfr_cancel (one of three variants, without its pulse generators) | 9,230 | 1 | 10,109.9 | 16.6 % | yes | 0 | 832.6 | 37.3 | 963.5 | 14.1 | 28.6 |
-| crb_cfr_pulse_gen | stopped on request, last stage completed: global route | | | | no | | | | | | 28.2 |
-
-#### Units above the scope
-
-These units are not laid out on this machine. Cells are counted with every unit below them, from the synthesis of revision `4fb80ae` that this run used (`scope.json`).
-
-| unit | cells | macros |
-| --- | --- | --- |
-| crb_out_cond | 74,608 | 0 |
-| crb_lut_synth | 83,430 | 0 |
-| crb_protect | 95,499 | 0 |
-| crb_duc_carrier | 120,629 | 0 |
-| crb_solver | 132,060 | 3 |
-| crb_cfr_stage (a5479711a7) | 173,650 | 10 |
-| crb_cfr_stage (0091a51e4f) | 173,650 | 10 |
-| crb_cfr_stage (f7734a06c0) | 204,474 | 10 |
-| crb_dpd_actuator | 276,342 | 48 |
-| crb_align | 383,644 | 0 |
-| crb_duc | 485,872 | 0 |
-| crb_corr_accum | 806,394 | 6 |
-| crb_tx_chain | 1,425,716 | 78 |
-| crb_adapt_engine | 1,449,535 | 25 |
-| crb_dfe_top | 7,351,858 | 337 |
+Four runs of the current tree (`crb_protect_chain`, `crb_solver_newton`, `crb_regs_chain` and `crb_sat_counter`) have a clean layout of their current netlists. The run of `crb_regs_chain` has no abstract, as above. Every other run, and every run with blocks above them (`crb_protect`, `crb_regs`, `crb_solver` and every parent up to `crb_dfe_top`), was not started, so `make pnr` fails. The earlier layouts, made under the rule of at most 60,000 cells laid out flat with routing up to M7, are not results of this flow and are not listed.
 
 ## Limits
 
