@@ -1651,7 +1651,7 @@ Two children of the top have outputs that an input reaches without a register: `
 Results
 ~~~~~~~
 
-The latest run was made at the clock of 368.64 MHz (2712.67 ps in both constraint files) on revision ``4fb80ae``, the current RTL, in a new build folder, so every unit was synthesized and timed again. It covers the output clip of the last CFR stage (``crb_cfr_clip``, two per last stage, with its own ``crb_cfr_rsqrt``) and the clip counter of the chain registers. The table gives its timed units. The design has 7,351,858 standard cells and 337 macros over 58 units. Every unit meets setup at both corners, the worst being ``crb_stats`` at +461.6 ps at WC. Hold fails exactly where it failed at 2.713 ns: the flip-flop to macro pins of the CFR stages by at most 2.3 ps at BC, the 64 delay-line data pins of each cancellation unit timed alone by 30.0 ps, and the feedthrough outputs of the engine and the chain (Known failures). All three stage variants have +1200.2 ps of setup at WC.
+The current RTL (revision ``9949c8d``, with the hold buffers, the statistics registers and the units of the split) passes ``make synth``, as given under Hold at the memory macros below. The run before it was made at the clock of 368.64 MHz (2712.67 ps in both constraint files) on revision ``4fb80ae`` in a new build folder, so every unit was synthesized and timed again. It covers the output clip of the last CFR stage (``crb_cfr_clip``, two per last stage, with its own ``crb_cfr_rsqrt``) and the clip counter of the chain registers. The table gives its timed units. The design has 7,351,858 standard cells and 337 macros over 58 units. Every unit meets setup at both corners, the worst being ``crb_stats`` at +461.6 ps at WC. Hold fails exactly where it failed at 2.713 ns: the flip-flop to macro pins of the CFR stages by at most 2.3 ps at BC, the 64 delay-line data pins of each cancellation unit timed alone by 30.0 ps, and the feedthrough outputs of the engine and the chain (Hold at the memory macros). All three stage variants have +1200.2 ps of setup at WC.
 
 ==============================  =========  ========  ========  =======  ========  =======
 unit, 2712.67 ps, ``4fb80ae``   instances  cells     WC setup  WC hold  BC setup  BC hold
@@ -1736,7 +1736,7 @@ crb_adapt_engine                1          4,685     4,442           665.1     2
 crb_corr_accum                  1          77,106    77,011          1194.2    2.6      1659.5    1.1
 ==============================  =========  ========  ==============  ========  =======  ========  =======
 
-The design now has 7,216,557 standard cells and 337 memory macros over 56 units. Every unit meets setup at both corners. The worst setup slack at WC is +461.8 ps in ``crb_stats``, whose netlist was taken over from the copy, and +561.9 ps in the chain, on a path into the output conditioner. The worst of the new units is the two-band magnitude unit timed alone (+425.7 ps, from a band input at the 0.3 T input budget to a squaring register). Inside the actuator every path through it has at least the actuator's +1076.9 ps. Hold fails on the same 3,765 flip-flop to macro pins per chain as at release (worst -2.3 ps, Known failures) and on the 64 delay line pins of each cancellation unit timed alone. Together with the feedthrough outputs of the engine and the chain, which are unchanged, these are the only failures of ``make synth``. The branch timed alone fails hold by 30.0 ps on the 129 pins of its LUT banks that its access port drives without a register, because the 20 ps input budget is below the 50 ps hold time of the macro. The released branch timed the same way gives the same result, and inside the actuator these paths meet hold. At the top the registered unit outputs reach the unit inputs at 499.6 ps including the glue, against the 813.9 ps budget. The run took 50 minutes of wall-clock time with two runs at a time, the last 25 minutes beside the layout of the splitter. Synthesis took 39.4 minutes in total, the longest being ``crb_duc_carrier`` at 9.9 minutes, and timing took 49.1 minutes, the longest being the chain at 12.1 minutes and 7.4 GB.
+The design now has 7,216,557 standard cells and 337 memory macros over 56 units. Every unit meets setup at both corners. The worst setup slack at WC is +461.8 ps in ``crb_stats``, whose netlist was taken over from the copy, and +561.9 ps in the chain, on a path into the output conditioner. The worst of the new units is the two-band magnitude unit timed alone (+425.7 ps, from a band input at the 0.3 T input budget to a squaring register). Inside the actuator every path through it has at least the actuator's +1076.9 ps. Hold fails on the same 3,765 flip-flop to macro pins per chain as at release (worst -2.3 ps, Hold at the memory macros) and on the 64 delay line pins of each cancellation unit timed alone. Together with the feedthrough outputs of the engine and the chain, which are unchanged, these are the only failures of ``make synth``. The branch timed alone fails hold by 30.0 ps on the 129 pins of its LUT banks that its access port drives without a register, because the 20 ps input budget is below the 50 ps hold time of the macro. The released branch timed the same way gives the same result, and inside the actuator these paths meet hold. At the top the registered unit outputs reach the unit inputs at 499.6 ps including the glue, against the 813.9 ps budget. The run took 50 minutes of wall-clock time with two runs at a time, the last 25 minutes beside the layout of the splitter. Synthesis took 39.4 minutes in total, the longest being ``crb_duc_carrier`` at 9.9 minutes, and timing took 49.1 minutes, the longest being the chain at 12.1 minutes and 7.4 GB.
 
 The review fixes that followed (one carry-propagate add per stage in the band rail, its centre sample taken from the splitter's history, the joint power of the magnitude unit through the shared carry-save function, one branch settings image in the control package) changed the text of the rail, the magnitude unit, the chain registers and the engine's branch table. ``make synth`` was run again on revision ``93450a0`` from the folder of the run above, so that only those units, their parents and the top were synthesized and timed again. The rail maps to 8,289 cells (8,643 before), the magnitude unit to 12,597 (12,860), the chain registers to 9,567 (9,750) and the engine to 4,582 (4,685). The splitter with its rails has +1528.2 ps of setup at WC, the register file +1142.9 ps and the engine +665.1 ps, and the hold results are unchanged. The design has 7,207,954 standard cells and 337 macros over 56 units, and the failures are the same as above. The layout below was made of the netlists before these fixes. After this run the rail's zero padding of its adder tree was rewritten from an else-if chain into one conditional (revision ``1c48bec``), because the coverage report and ``verilator_coverage`` attached the never-taken padding arm to different lines. The leaves are the same for every slot by reading, but the rail was not synthesized again and ``make equiv`` was not run on it.
 
@@ -1756,19 +1756,15 @@ Equivalence
 
 ``make equiv`` compares the tree with revision ``ea60c42``, whose units the table above describes. Of the 54 units of the shipped design, 28 have the same elaborated text as in ``ea60c42`` and keep their names. The other 26 were proved equivalent to their synthesized text with ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the flattened unit, the units below it kept as black boxes: the top, the adaptation engine, ``crb_align``, ``crb_axi_mem``, ``crb_capture``, the three variants of ``crb_cfr_cancel`` and the three CFR stages above them, ``crb_corr_accum`` (unchanged source whose elaborated cells come out in another order), ``crb_dpd_actuator``, ``crb_dpd_mag``, ``crb_dpd_sum``, ``crb_duc``, ``crb_duc_carrier``, ``crb_oc_correct``, ``crb_oc_farrow``, ``crb_out_cond``, ``crb_regs``, ``crb_regs_adapt``, ``crb_regs_chain``, ``crb_stats``, ``crb_tx_chain`` and ``crb_solver``. The cancellation units differ from the synthesized text only in the generated name of an unnamed block, and the stages only in the names of those children. The upconverter units saturate with one package function in place of four local ones. Two units needed nets left out of the matching. In ``crb_align`` the fine-delay unit's radicand is an unpacked array in one text and a packed one in the other, so its bits cannot be matched by name. In ``crb_solver`` the complex MAC now negates with the package rule, which keeps a zero positive where the old text made it negative. The 27 nets and registers of the MAC and its four adders that carry that sign are listed in ``syn/equiv_unmatched.txt`` and the adders are inlined for the proof, so their sums are proved equal. Every port of both units and every other register are matched and proved. A style rework of the accumulator passed its tests but was not kept, because the flat proof did not close on it (known issues).
 
-Known failures
-~~~~~~~~~~~~~~
+Hold at the memory macros
+~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Hold fails at BC on 3,765 endpoints per chain (15,060 in the design), worst -2.3 ps. Every one is a register that drives a pin of a memory macro in a CFR stage directly: the pulse generator memories (-2.3 ps on the write enable), the stage delay line (-1.9 ps on the write data from the stage's input register, -1.3 ps on the write address) and the pulse software copy (-1.8 ps). The register's clock-to-output delay at BC (47.7 ps) is below the 50 ps hold time of the macro views. ``make synth`` does not repair hold, so the target fails. In layout (``make pnr``, results in the synthesis folder's README) these paths close after clock-tree synthesis, hold repair and routing in every unit that contains them: +13.5 ps at BC into the pulse memory (``crb_cfr_pulse_gen``, whose write enable paths gave the worst figure before placement), +23.8 ps into the pulse software copy (``crb_cfr_mem_port``), and +7.0 ps from the write address register and +5.9 ps from the unit input into the delay line (``crb_cfr_cancel``, laid out without its pulse generators). The assembled stages are above the layout limit and were not laid out.
-
-The cancellation unit's own timing fails hold by 30.0 ps at both corners on the 64 write data pins of the delay line. These pins are driven straight from the unit's input, so the check is the 20 ps minimum input budget against the 50 ps macro hold time. Inside the stage the same paths start at the stage's input register and miss by 1.9 ps, as listed above.
-
-The solver's work unit (``crb_solver_work``), a unit of its own from revision ``450b4ab`` so that the solver can be laid out, fails hold in the same way when it is timed alone: by 30.0 ps at both corners on the 21 read address pins of its three working memory banks, by 11.0 ps at BC on their read enables and by 1.2 ps at BC on two write enables, all driven from the unit's inputs. Inside the solver these paths meet hold, because the solver's worst hold slack, which covers them, is +2.6 ps at WC and +6.8 ps at BC.
+The hold time of the ASAP7 memory macro views (50 ps at both corners) is longer than the clock-to-output delay of a flip-flop at BC (47.7 ps) and than the 20 ps minimum input budget of a unit timed alone. Without further logic every register that drives a macro pin directly failed hold before placement (15,060 pins in the CFR stages, worst -2.3 ps), and so did the delay-line data pins of each cancellation unit and the read pins of the solver's work unit timed alone (-30.0 ps). The RAM wrappers therefore place a hold buffer (``HB4xp67_ASAP7_75t_R``) on every macro input pin but the clocks, in their ASAP7 macro branches only, and ``make synth`` of revision ``9949c8d`` meets hold in every unit: at least +2.6 ps at WC and +10.8 ps at BC. Every unit meets setup, the worst being ``crb_align_gain_sum`` at +487.5 ps at WC, and ``crb_stats``, whose counter clears and events are now registered next to each counter, has +584.2 ps. The design has 7,495,078 standard cells and 337 macros over 67 units, and the target passes. Global placement in ``make pnr`` removes the buffers with every other buffer, so in layout these paths rest on the flow's own hold repair (known issues).
 
 Not run
 ~~~~~~~
 
-Placement and routing of every unit above the 60,000-cell scope of ``make pnr`` and of 19 of the 37 units in scope in its last run (one routed with a setup miss, the rest ended for memory, stopped or not started), hold repair in the assembled CFR stages, and a flat timing of the whole design.
+Placement and routing of every layout run of ``make pnr`` except the few that the synthesis folder's README lists, hold repair in the assembled CFR stages, and a flat timing of the whole design.
 
 Memory macros
 -------------
@@ -2920,4 +2916,4 @@ The additions come to 18 to 19 minutes of CPU time. Both ``.ci/run`` figures abo
 Not run
 -------
 
-Layout (``make pnr``) routed 18 of the 37 units in its scope with positive slack in its last run, which was made in two parts, and 12 units in the run before it. Gate-level simulation covers 7 unit netlists, four top-level tests of the reduced top's netlist on one seed each, and the reduced top from X in three parts, with the second chain in none. The shipped-size closed loop runs two carrier data seeds through the polynomial PA model and one through the Wiener-Hammerstein PA model, all on one carrier plan and CFR operating point. The tests added or changed for the output clip of the last CFR stage and for the latency of 314 clocks have not yet been run in a full ``make test``, and the figures of Results for the clip come from runs of their own targets.
+Layout (``make pnr``) has routed four of its 61 runs clean from the current netlists, and no parent above them. Gate-level simulation covers 7 unit netlists, four top-level tests of the reduced top's netlist on one seed each, and the reduced top from X in three parts, with the second chain in none. The shipped-size closed loop runs two carrier data seeds through the polynomial PA model and one through the Wiener-Hammerstein PA model, all on one carrier plan and CFR operating point. The tests added or changed for the output clip of the last CFR stage and for the latency of 314 clocks have not yet been run in a full ``make test``, and the figures of Results for the clip come from runs of their own targets.
