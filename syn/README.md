@@ -26,7 +26,7 @@ Layout takes one unit at a time, so a unit should hold no more than about 40,000
 
 Two units stay above the size, because their own logic has no submodule to cut at. The x3 interpolator (`crb_duc_x3`) is one module of 63,371 cells, and `crb_lut_synth` keeps 42,128 cells of its own next to its step and conversion units, which were units already.
 
-Timed alone with the port budgets, every new unit meets setup at both corners, the least slack being +487.5 ps at WC in `crb_align_gain_sum`. Every one meets hold except `crb_solver_work`, whose working memory banks take address and enable pins from the unit's inputs, so it fails hold when timed alone as the cancellation unit does (Verification, Known failures).
+Timed alone with the port budgets, every new unit meets setup at both corners, the least slack being +487.5 ps at WC in `crb_align_gain_sum`. With the hold buffers of the memory wrappers every one also meets hold, `crb_solver_work` included, whose working memory banks take address and enable pins straight from the unit's inputs (+2.6 ps at WC and +12.1 ps at BC in `make synth` of revision `9949c8d`).
 
 ## Timing
 
