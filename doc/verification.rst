@@ -1263,6 +1263,10 @@ at a fixed seed per carrier.
      - LENGTH 1 and 2 held in chain reset, START or ABORT from t_e - 3 to t_e + 7
    * - stats_sat_clear_race, stats_peak_clear_race
      - every upconverter saturation counter and the DET, ALLOC and DROP counters of every stage cleared at consecutive phases against their events
+   * - stats_irq_edges
+     - CRB_STATS_IRQ_ENABLE set and cleared from t_e + 3 to t_e + 8 around the load of DONE, ``o_irq`` checked in every clock and CRB_IRQ_STATUS read at t_e + 4 to t_e + 7 and after each write, W1C and enable writes without lane 0 or with 0 that change nothing
+   * - stats_counter_edges
+     - an isolated saturation event read and cleared from 5 clocks before to 3 clocks after its clock, x3 counters cleared with two events at the clearing edge, every saturation counter read against its events since its own clear
    * - prot_limit_edges
      - POWER_LIMIT and FLOOR at 0 and 0xFFFFFFFF, R of 0 and 0xFFFF, silence, a zero-gain table, a trip at R 0xFFFF, the ratio alarm bypassing the actuator
    * - prot_write_timing
@@ -1299,8 +1303,8 @@ earlier run of the same list.
    * - Suite
      - Result
      - Make target
-   * - statistics and protection, reduced build (32 runs)
-     - 32 passed, 0 failed
+   * - statistics and protection, reduced build (35 runs)
+     - 35 passed, 0 failed
      - ``make stats-test``
    * - statistics and protection smoke, shipped build
      - 1 passed, 0 failed

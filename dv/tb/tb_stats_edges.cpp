@@ -3,6 +3,7 @@
 #include <cmath>
 #include <cstdio>
 #include <functional>
+#include <map>
 #include <memory>
 #include <set>
 #include <vector>
@@ -1228,6 +1229,309 @@ TestRegistrar prot_first_window("prot_first_window", 100000, [](Env &env) {
     check_placed(env, next, t_e + 2048 + 6);
     env.check(next->rdata > out->rdata, format("second window: OUT_POWER %u", next->rdata));
   }
+});
+
+namespace {
+
+// o_irq in every clock from now on, until the monitors are cleared
+using Levels = std::map<uint64_t, bool>;
+
+std::shared_ptr<Levels> watch_irq(Env &env) {
+  auto levels = std::make_shared<Levels>();
+  env.monitors.push_back([&env, levels] { (*levels)[env.cycle()] = env.top().o_irq; });
+  return levels;
+}
+
+void check_irq(Env &env, const Levels &levels, uint64_t from, uint64_t to, const std::function<bool(uint64_t)> &high,
+               const std::string &what) {
+  for (uint64_t t = from; t <= to; t++) {
+    const auto seen = levels.find(t);
+    env.check(seen != levels.end(), format("%s: o_irq not recorded in clock %llu", what.c_str(), ull(t)));
+    env.check(seen->second == high(t), format("%s: o_irq %d in clock %llu, expected %d", what.c_str(), seen->second,
+                                              ull(t), high(t)));
+  }
+}
+
+// events of each counter at the ports of the statistics unit, summed from the clock of the first
+// record on
+struct EventLog {
+  std::vector<EventCounter> counters;
+  std::vector<std::vector<uint64_t>> totals;
+  uint64_t origin = 0;
+
+  void step(Env &env) {
+    for (size_t n = 0; n < counters.size(); n++)
+      totals[n].push_back((totals[n].empty() ? 0 : totals[n].back()) + uint64_t(counters[n].events(env)));
+  }
+  uint64_t events(size_t n, uint64_t from, uint64_t to) const {
+    if (to < from) return 0;
+    const uint64_t high = totals[n].at(size_t(to - origin));
+    return from > origin ? high - totals[n].at(size_t(from - origin - 1)) : high;
+  }
+};
+
+std::shared_ptr<EventLog> log_events(Env &env, const std::vector<EventCounter> &counters) {
+  auto log = std::make_shared<EventLog>();
+  log->counters = counters;
+  log->totals.resize(counters.size());
+  log->origin = env.cycle();
+  env.monitors.push_back([&env, log] { log->step(env); });
+  return log;
+}
+
+}  // namespace
+
+// CRB_STATS_IRQ_ENABLE set or cleared with apply clock t_e + 3 to t_e + 8 of a window, so that the
+// write meets the load of DONE at t_e + 5; o_irq follows the stats interrupt one clock later, and
+// the block bit of CRB_IRQ_STATUS shows it without delay. Then W1C writes of DONE and writes that
+// must change nothing, each followed by reads in the next access.
+
+TestRegistrar stats_irq_edges("stats_irq_edges", 200000, [](Env &env) {
+  start_chains(env, {FULL_SCALE});
+  env.apb_write_ok(CRB_IRQ_ENABLE, CRB_IRQ_BLOCK(4));
+  env.apb_write_ok(stats_addr(sr::CTRL), ctrl_word(0, sr::TAP_CFR_IN, false));
+  const uint32_t length = 2;
+  env.apb_write_ok(stats_addr(sr::LENGTH), length);
+
+  enum class Kind { SET, CLEAR, READ };
+  struct Case {
+    Kind kind;
+    uint64_t k;
+  };
+  std::vector<Case> cases;
+  for (uint64_t k = 3; k <= 8; k++) {
+    cases.push_back({Kind::SET, k});
+    cases.push_back({Kind::CLEAR, k});
+  }
+  for (uint64_t k = 4; k <= 7; k++) cases.push_back({Kind::READ, k});
+
+  for (const Case &request : cases) {
+    const bool enabled_before = request.kind != Kind::SET;
+    env.apb_write_ok(stats_addr(sr::IRQ_ENABLE), enabled_before ? sr::IRQ_DONE : 0u);
+    clear_done(env);
+    settle(env);
+
+    auto levels = watch_irq(env);
+    const uint64_t a = env.cycle() + 2;
+    auto start = place(env, a, true, stats_addr(sr::CMD), sr::CMD_START);
+    auto ref = follow(env, 0, sr::TAP_CFR_IN, false, length, Thresholds{}, start);
+    const uint64_t t_e = a + length, at = t_e + request.k;
+    std::shared_ptr<ApbOp> access;
+    if (request.kind == Kind::READ)
+      access = place(env, at, false, CRB_IRQ_STATUS);
+    else
+      access = place(env, at, true, stats_addr(sr::IRQ_ENABLE), request.kind == Kind::SET ? sr::IRQ_DONE : 0u);
+    auto block = place(env, at + 5, false, CRB_IRQ_STATUS);
+    settle(env);
+    env.run(t_e + 21 - std::min(env.cycle(), t_e + 21));
+    env.monitors.clear();
+    check_placed(env, start, a);
+    check_placed(env, access, at);
+    check_placed(env, block, at + 5);
+    env.check(ref->last == t_e, format("window of %u beats ended at a + %llu", length, ull(ref->last - a)));
+
+    // DONE is set from t_e + 6, the enable from the clock after the write's apply clock
+    const char *names[] = {"IRQ_ENABLE set", "IRQ_ENABLE cleared", "CRB_IRQ_STATUS read"};
+    const std::string what = format("%s at t_e + %llu", names[int(request.kind)], ull(request.k));
+    auto enabled = [&](uint64_t t) {
+      if (request.kind == Kind::SET) return t > at;
+      if (request.kind == Kind::CLEAR) return t <= at;
+      return true;
+    };
+    auto stats_irq = [&](uint64_t t) { return t >= t_e + 6 && enabled(t); };
+    check_irq(env, *levels, a, t_e + 20, [&](uint64_t t) { return stats_irq(t - 1); }, what);
+    if (request.kind == Kind::READ)
+      env.check(bool(access->rdata & CRB_IRQ_BLOCK(4)) == stats_irq(at),
+                format("%s: CRB_IRQ_STATUS %08x", what.c_str(), access->rdata));
+    env.check(bool(block->rdata & CRB_IRQ_BLOCK(4)) == stats_irq(at + 5),
+              format("%s: CRB_IRQ_STATUS %08x in the next access", what.c_str(), block->rdata));
+  }
+
+  // DONE set and enabled: writes that must not clear or disable, then the clear of DONE
+  struct Write {
+    const char *name;
+    uint16_t reg;
+    uint32_t data;
+    uint8_t strb;
+    bool lowers;
+  };
+  const Write writes[] = {
+      {"W1C of 0", sr::IRQ_STATUS, 0, 0xf, false},
+      {"W1C of DONE without lane 0", sr::IRQ_STATUS, 0xffffffffu, 0xe, false},
+      {"IRQ_ENABLE of 0 without lane 0", sr::IRQ_ENABLE, 0, 0xe, false},
+      {"W1C of DONE in lane 0", sr::IRQ_STATUS, sr::IRQ_DONE, 0x1, true},
+  };
+  env.apb_write_ok(stats_addr(sr::IRQ_ENABLE), sr::IRQ_DONE);
+  env.apb_write_ok(stats_addr(sr::CMD), sr::CMD_START);
+  wait_window(env, 200);
+  for (const Write &write : writes) {
+    settle(env);
+    env.check(env.top().o_irq, format("%s: o_irq low before the write", write.name));
+    auto levels = watch_irq(env);
+    const uint64_t at = env.cycle() + 2;
+    auto op = place(env, at, true, stats_addr(write.reg), write.data, write.strb);
+    auto status = place(env, at + 5, false, stats_addr(sr::IRQ_STATUS));
+    auto enable = place(env, at + 10, false, stats_addr(sr::IRQ_ENABLE));
+    auto block = place(env, at + 15, false, CRB_IRQ_STATUS);
+    settle(env);
+    env.run(4);
+    env.monitors.clear();
+    check_placed(env, op, at);
+    check_placed(env, status, at + 5);
+    check_placed(env, enable, at + 10);
+    check_placed(env, block, at + 15);
+    env.check(!op->slverr, format("%s refused", write.name));
+    check_irq(env, *levels, at - 1, at + 18, [&](uint64_t t) { return !write.lowers || t < at + 2; }, write.name);
+    env.check(status->rdata == (write.lowers ? 0u : sr::IRQ_DONE) && enable->rdata == sr::IRQ_DONE &&
+                  bool(block->rdata & CRB_IRQ_BLOCK(4)) != write.lowers,
+              format("%s: IRQ_STATUS %08x, IRQ_ENABLE %08x, CRB_IRQ_STATUS %08x", write.name, status->rdata,
+                     enable->rdata, block->rdata));
+  }
+});
+
+// one isolated gain saturation per 40 input samples on carrier 0 of chain 0, the square wave of
+// stats_sat_clear_race on every other carrier. Reads of that counter, and clears followed by a read
+// in the next access, are placed from 5 clocks before to 3 clocks after the event clock e at the
+// ports; x3 counter clears meet two events at their edge; then every saturation counter is read
+// against the events since its own last clear.
+
+TestRegistrar stats_counter_edges("stats_counter_edges", 200000, [](Env &env) {
+  start_chains(env, {{0.5, 0.0, CARRIERS, 0.0, 0xffff}});
+  auto impulse = std::make_shared<std::vector<uint32_t>>(40, 0u);
+  (*impulse)[0] = pack(-32768, -32768);
+  auto square = std::make_shared<std::vector<uint32_t>>();
+  for (int n = 0; n < 8; n++) square->push_back(n < 4 ? pack(-32768, -32768) : pack(32767, 32767));
+  for (int c = 0; c < CHAINS; c++)
+    for (int k = 0; k < CARRIERS; k++) {
+      env.source[c][k].pattern = CarrierSource::Pattern::FILE;
+      env.source[c][k].file = c == 0 && k == 0 ? impulse : square;
+      env.source[c][k].file_offset = uint64_t(k);
+    }
+
+  std::vector<EventCounter> counters;
+  for (int c = 0; c < CHAINS; c++)
+    for (int k = 0; k < CARRIERS; k++) {
+      counters.push_back({sr::sat_gain(c, k), [c, k](Env &e) { return e.model().chain(c).status().duc_sat_gain[k]; }});
+      counters.push_back(
+          {sr::sat_halfband(c, k), [c, k](Env &e) { return e.model().chain(c).status().duc_sat_halfband[k]; }});
+      counters.push_back(
+          {sr::sat_interp(c, k), [c, k](Env &e) { return e.model().chain(c).status().duc_sat_interp[k]; }});
+    }
+  const size_t target = 0;
+  auto log = log_events(env, counters);
+  std::vector<uint64_t> cleared(counters.size());
+  for (size_t n = 0; n < counters.size(); n++) {
+    auto clear = env.apb_queue(true, stats_addr(counters[n].offset), 0);
+    settle(env);
+    cleared[n] = clear->apply_clock;
+  }
+  env.run(600);
+
+  // event clocks of the target counter; the impulse repeats every 40 slots of 3 clocks
+  std::vector<uint64_t> seen;
+  env.monitors.push_back([&] {
+    if (counters[target].events(env)) seen.push_back(env.cycle());
+  });
+  env.run(500);
+  env.check(seen.size() >= 3 && seen.back() - seen[seen.size() - 2] == 120 && seen[1] - seen[0] == 120,
+            format("the impulse gives %zu gain saturations, not one per 120 clocks", seen.size()));
+  auto next_event = [&](uint64_t earliest) {
+    uint64_t e = seen.back();
+    while (e < earliest) e += 120;
+    return e;
+  };
+  auto isolated = [&](uint64_t e, const char *what) {
+    env.check(log->events(target, e, e) == 1 && log->events(target, e - 12, e + 12) == 1,
+              format("%s: the event at %llu is not alone", what, ull(e)));
+  };
+
+  // a read with apply clock r returns the events of clocks up to r - 2; the first read gives the base
+  for (int64_t d = -3; d <= 3; d++) {
+    settle(env);
+    const uint64_t e = next_event(env.cycle() + 12);
+    const uint64_t r = uint64_t(int64_t(e) + d);
+    auto base = place(env, r - 5, false, stats_addr(counters[target].offset));
+    auto read = place(env, r, false, stats_addr(counters[target].offset));
+    settle(env);
+    env.run(20);
+    check_placed(env, base, r - 5);
+    check_placed(env, read, r);
+    isolated(e, "read");
+    const uint32_t expected = d >= 2 ? 1u : 0u;
+    env.check(log->events(target, r - 6, r - 2) == expected, "the port events disagree with the placement");
+    env.check(read->rdata - base->rdata == expected,
+              format("reads at e %+lld - 5 and e %+lld: %u and %u, expected a difference of %u", (long long)d,
+                     (long long)d, base->rdata, read->rdata, expected));
+  }
+
+  // a clear with apply clock c keeps the events of clocks c - 1 on, so the read at c + 5 holds
+  // the event exactly for c from e - 1 to e + 3
+  for (int64_t d = -5; d <= 3; d++) {
+    settle(env);
+    const uint64_t e = next_event(env.cycle() + 12);
+    const uint64_t c = uint64_t(int64_t(e) + d);
+    auto clear = place(env, c, true, stats_addr(counters[target].offset), uint32_t(env.rng().next()),
+                       uint8_t(env.rng().range(0, 15)));
+    auto read = place(env, c + 5, false, stats_addr(counters[target].offset));
+    settle(env);
+    env.run(20);
+    check_placed(env, clear, c);
+    check_placed(env, read, c + 5);
+    isolated(e, "clear");
+    cleared[target] = c;
+    const uint32_t expected = d >= -3 && d <= 1 ? 1u : 0u;
+    env.check(log->events(target, c - 1, c + 3) == expected, "the port events disagree with the placement");
+    env.check(read->rdata == expected, format("clear at e %+lld, read at e %+lld: %u, expected %u", (long long)d,
+                                              (long long)(d + 5), read->rdata, expected));
+  }
+
+  // x3 saturations of a square-wave carrier: clears aimed at clocks c whose clock c - 1 brings two
+  // events, the most one clock can add
+  const size_t interp = size_t(std::find_if(counters.begin(), counters.end(), [](const EventCounter &counter) {
+                                 return counter.offset == sr::sat_interp(0, 1 % CARRIERS);
+                               }) - counters.begin());
+  std::vector<uint64_t> doubles;
+  env.monitors.push_back([&] {
+    if (counters[interp].events(env) == 2) doubles.push_back(env.cycle());
+  });
+  env.run(200);
+  int met = 0;
+  for (int attempt = 0; attempt < 40 && met < 4; attempt++) {
+    settle(env);
+    env.check(doubles.size() >= 2, "the square wave gives no two x3 saturations in one clock");
+    uint64_t c = doubles.back() + 1;
+    while (c < env.cycle() + 2 + uint64_t(attempt % 3)) c += 24;
+    auto clear = place(env, c, true, stats_addr(counters[interp].offset), uint32_t(env.rng().next()),
+                       uint8_t(env.rng().range(0, 15)));
+    auto read = place(env, c + 5, false, stats_addr(counters[interp].offset));
+    settle(env);
+    check_placed(env, clear, c);
+    check_placed(env, read, c + 5);
+    cleared[interp] = c;
+    const uint64_t expected = log->events(interp, c - 1, c + 3);
+    env.check(read->rdata == expected, format("x3 counter cleared at %llu with %llu events in the clock before: read "
+                                              "%u at the next access, the ports give %llu",
+                                              ull(c), ull(log->events(interp, c - 1, c - 1)), read->rdata,
+                                              ull(expected)));
+    met += log->events(interp, c - 1, c - 1) == 2;
+  }
+  std::printf("stats_counter_edges: %d x3 counter clears met two events at their edge\n", met);
+  env.check(met >= 4, format("only %d clears met two events at their edge", met));
+
+  // the clears of the target left every other counter alone
+  std::vector<std::shared_ptr<ApbOp>> reads;
+  for (const EventCounter &counter : counters) reads.push_back(env.apb_queue(false, stats_addr(counter.offset)));
+  settle(env);
+  env.monitors.clear();
+  int busy = 0;
+  for (size_t n = 0; n < counters.size(); n++) {
+    const uint64_t expected = log->events(n, cleared[n] - 1, reads[n]->apply_clock - 2);
+    env.check(reads[n]->rdata == expected, format("counter 0xC%03x read %u, the ports give %llu since its clear",
+                                                  counters[n].offset, reads[n]->rdata, ull(expected)));
+    busy += expected > 0;
+  }
+  std::printf("stats_counter_edges: %d of %zu saturation counters hold events\n", busy, counters.size());
+  env.check(busy > int(counters.size()) / 2, "too few counters hold events");
 });
 
 }  // namespace tb

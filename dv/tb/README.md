@@ -151,6 +151,8 @@ Bank ownership is checked through what the ports show, with the adaptation engin
 | stats_short_restart | LENGTH 1 and 2 on a chain held in reset, so that the last beat comes at a known clock after the release; a START or an ABORT with apply clock t_e - 3 to t_e + 7: DONE rises at t_e + 6 only for commands at t_e + 6 and later, and SAMPLES shows which window was loaded |
 | stats_sat_clear_race | a square wave at gain 0xFFFF saturates every upconverter stage of every carrier; each saturation counter is cleared at six consecutive clock phases, and the value read five clocks later must equal the events at the model's ports from the clock before the clearing edge |
 | stats_peak_clear_race | the same for every peak counter, with two tones per chain 92.16 MHz apart and CFR thresholds that fall from stage to stage; allocations come once per 32 clocks or less, so further clears are aimed at them until two meet one at the clearing edge |
+| stats_irq_edges | a window of 2 beats on a constant stream with CRB_STATS_IRQ_ENABLE set or cleared with apply clock t_e + 3 to t_e + 8, so that the write meets the load of DONE at t_e + 5: `o_irq` must be high exactly in the clocks after those in which DONE and the enable are both set, and BLOCK[4] of CRB_IRQ_STATUS read at t_e + 4 to t_e + 7 and in the access after each write shows the level of its apply clock; with DONE set and enabled, a W1C of 0, a W1C and an IRQ_ENABLE write without lane 0 change nothing, and a W1C of DONE lowers `o_irq` in the second clock after its apply clock, with IRQ_STATUS, IRQ_ENABLE and CRB_IRQ_STATUS read in the next three accesses |
+| stats_counter_edges | one isolated gain saturation every 120 clocks on carrier 0 of chain 0: two reads 5 clocks apart placed so that the event clock e at the ports falls from 3 clocks before to 3 clocks after the second apply clock, which counts the event exactly when it is at or before apply clock - 2; a clear and a read in the next access from e - 5 to e + 3, where the read holds the event exactly for clears at e - 1 to e + 3; x3 counter clears of a square-wave carrier aimed at clocks whose previous clock brings two events; every saturation counter then read against the port events since its own last clear |
 | prot_limit_edges | POWER_LIMIT 0 and 0xFFFFFFFF, and FLOOR 0 and 0xFFFFFFFF with R 0, on a full-scale constant with 64- and 4,096-sample windows; both limits and R at 0 on silence and R 0 on a predistorter of zero gain, none of which trips; R 0xFFFF tripped by three branches of gain 1.99 (power gain 35.6); with that table the ratio alarm bypasses the actuator with DPD_BYPASS clear, and only while the alarm is set |
 | prot_write_timing | POWER_LIMIT, R and FLOOR moved across their trip point in both directions with apply clock t_e + 2 to t_e + 10: the alarm rises at t_e + 6 or t_e + 10 when the write applies at t_e + 4 or earlier and one window later otherwise; CTRL writes at t_e + 3 that are refused, go to the other chain or go to an RO register restart nothing, while an accepted one without byte lanes or with the same value restarts the chain |
 | prot_alarm_races | both checks tripping in every 64-sample window; a clear of both alarms in each of the 32 clocks of the window and of one alarm at t_e + 4 to t_e + 10, where only a clear at t_e + 5 keeps the power alarm and only one at t_e + 9 the ratio alarm; IRQ_ENABLE walked bit by bit, bits of chains not built included, over a mix of set alarms, with `o_irq` and CRB_IRQ_STATUS read for each |
