@@ -1322,7 +1322,7 @@ Deliberate test bugs
 
 These are deliberate test bugs. Each was placed in a copy of the model in a
 scratch tree, never in the product, and the reduced list was run against the
-unchanged RTL. A bug counts as caught when at least one test fails. All 15
+unchanged RTL. A bug counts as caught when at least one test fails. All 22
 were caught by the final test list.
 
 .. list-table:: Deliberate test bugs in the model
@@ -1361,12 +1361,42 @@ were caught by the final test list.
      - stats_duc_sat
    * - x3 saturation counted on pairs without valid
      - stats_duc_sat
+   * - CRB_STATS_IRQ_ENABLE reaches the interrupt a clock late
+     - stats_irq_edges
+   * - W1C of DONE acts a clock late
+     - stats_window, stats_load_reads, stats_short_restart, stats_irq_edges
+   * - START and ABORT act a clock late
+     - 14 runs of the statistics list, among them stats_window, stats_load_reads, stats_tap_switch, stats_short_restart and stats_irq_edges
+   * - a counter clear acts a clock late and keeps the events of that clock only
+     - stats_duc_sat, both clear races, stats_counter_edges, duc_gain_enable, duc_sat_points
+   * - a counter clear keeps at most one event of the clearing edge
+     - stats_sat_clear_race, stats_counter_edges, duc_sat_points
+   * - a counter clear also clears the same counter of the other chain
+     - stats_peaks, stats_counter_edges, duc_gain_enable, duc_sat_points
+   * - a counter read returns the value of the clock before the apply clock
+     - stats_peaks, stats_duc_sat, stats_resets, both clear races, stats_counter_edges, duc_gain_enable, duc_sat_points
+
+The last seven bugs stand for a register stage between the register command
+and the counters or the interrupt that changes the timing at the ports. They
+were run on the statistics list without prot_burst_end, prot_burst_end_long
+and prot_ratio_full_scale, together with duc_gain_enable and duc_sat_points of
+the reduced top-level list. Before stats_irq_edges, no test caught the
+interrupt enable taken a clock late, because no test changed
+CRB_STATS_IRQ_ENABLE while DONE was set.
 
 Not covered
 ~~~~~~~~~~~
 
 * No simulation reaches 0xFFFFFFFF in a statistics counter. The rule rests on
-  the counter proof of ``make formal-counter``.
+  the counter proof of ``make formal-counter``, which covers
+  ``crb_sat_counter`` alone, so logic added between the register command and
+  the counters is outside it.
+* The statistics chapter gives no snapshot or freeze of the counters. Every
+  counter is read in its own transfer, so the DET, ALLOC and DROP counters of
+  a stage agree with each other only while no peaks arrive.
+* APB apply clocks are at least five clocks apart, so a write to CTRL,
+  LENGTH or a threshold that reached the unit up to four clocks late would
+  still be copied by the next START, and no test can tell it apart.
 * A window of LENGTH 0x7FFFFFFF is started, read and restarted, but never
   completes.
 * The burst-end sweeps meet every alignment at every window length on one
