@@ -335,17 +335,50 @@ struct EventCounter {
   std::function<int(Env &)> events;
 };
 
-void clear_race(Env &env, const std::vector<EventCounter> &counters, int rounds) {
-  std::vector<std::vector<uint64_t>> totals(counters.size());
-  const uint64_t origin = env.cycle();
-  env.monitors.push_back([&] {
+// the three upconverter saturation counters of every chain and carrier, with the model's events
+std::vector<EventCounter> saturation_counters() {
+  std::vector<EventCounter> counters;
+  for (int c = 0; c < CHAINS; c++)
+    for (int k = 0; k < CARRIERS; k++) {
+      counters.push_back({sr::sat_gain(c, k), [c, k](Env &e) { return e.model().chain(c).status().duc_sat_gain[k]; }});
+      counters.push_back(
+          {sr::sat_halfband(c, k), [c, k](Env &e) { return e.model().chain(c).status().duc_sat_halfband[k]; }});
+      counters.push_back(
+          {sr::sat_interp(c, k), [c, k](Env &e) { return e.model().chain(c).status().duc_sat_interp[k]; }});
+    }
+  return counters;
+}
+
+// events of each counter at the ports of the statistics unit, summed from the clock of the first
+// record on
+struct EventLog {
+  std::vector<EventCounter> counters;
+  std::vector<std::vector<uint64_t>> totals;
+  uint64_t origin = 0;
+
+  void step(Env &env) {
     for (size_t n = 0; n < counters.size(); n++)
       totals[n].push_back((totals[n].empty() ? 0 : totals[n].back()) + uint64_t(counters[n].events(env)));
-  });
-  auto events = [&](size_t n, uint64_t from, uint64_t to) {
-    const uint64_t high = totals[n][size_t(to - origin)];
-    return from > origin ? high - totals[n][size_t(from - origin - 1)] : high;
-  };
+  }
+  uint64_t events(size_t n, uint64_t from, uint64_t to) const {
+    if (to < from) return 0;
+    const uint64_t high = totals[n].at(size_t(to - origin));
+    return from > origin ? high - totals[n].at(size_t(from - origin - 1)) : high;
+  }
+};
+
+std::shared_ptr<EventLog> log_events(Env &env, const std::vector<EventCounter> &counters) {
+  auto log = std::make_shared<EventLog>();
+  log->counters = counters;
+  log->totals.resize(counters.size());
+  log->origin = env.cycle();
+  env.monitors.push_back([&env, log] { log->step(env); });
+  return log;
+}
+
+void clear_race(Env &env, const std::vector<EventCounter> &counters, int rounds) {
+  const auto log = log_events(env, counters);
+  auto events = [&](size_t n, uint64_t from, uint64_t to) { return log->events(n, from, to); };
 
   std::vector<int> met(counters.size(), 0), missed(counters.size(), 0);
   auto race = [&](size_t n, uint64_t clear_at) {
@@ -378,8 +411,9 @@ void clear_race(Env &env, const std::vector<EventCounter> &counters, int rounds)
     for (int attempt = 0; attempt < 200 && met[n] < 2; attempt++) {
       settle(env);
       std::vector<uint64_t> seen;
-      for (size_t i = totals[n].size() - 1; i > 0 && seen.size() < 5; i--)
-        if (totals[n][i] != totals[n][i - 1]) seen.push_back(origin + i);
+      const auto &totals = log->totals[n];
+      for (size_t i = totals.size() - 1; i > 0 && seen.size() < 5; i--)
+        if (totals[i] != totals[i - 1]) seen.push_back(log->origin + i);
       env.check(seen.size() == 5, format("counter 0xC%03x counts too few events", counters[n].offset));
       const uint64_t period = seen[0] - seen[size_t(1 + attempt % 4)];
       uint64_t next = seen[0];
@@ -787,15 +821,7 @@ TestRegistrar stats_sat_clear_race("stats_sat_clear_race", 300000, [](Env &env) 
     }
   env.run(500);
 
-  std::vector<EventCounter> counters;
-  for (int c = 0; c < CHAINS; c++)
-    for (int k = 0; k < CARRIERS; k++) {
-      counters.push_back({sr::sat_gain(c, k), [c, k](Env &e) { return e.model().chain(c).status().duc_sat_gain[k]; }});
-      counters.push_back(
-          {sr::sat_halfband(c, k), [c, k](Env &e) { return e.model().chain(c).status().duc_sat_halfband[k]; }});
-      counters.push_back(
-          {sr::sat_interp(c, k), [c, k](Env &e) { return e.model().chain(c).status().duc_sat_interp[k]; }});
-    }
+  const std::vector<EventCounter> counters = saturation_counters();
   clear_race(env, counters, 2);
 });
 
@@ -1252,33 +1278,6 @@ void check_irq(Env &env, const Levels &levels, uint64_t from, uint64_t to, const
   }
 }
 
-// events of each counter at the ports of the statistics unit, summed from the clock of the first
-// record on
-struct EventLog {
-  std::vector<EventCounter> counters;
-  std::vector<std::vector<uint64_t>> totals;
-  uint64_t origin = 0;
-
-  void step(Env &env) {
-    for (size_t n = 0; n < counters.size(); n++)
-      totals[n].push_back((totals[n].empty() ? 0 : totals[n].back()) + uint64_t(counters[n].events(env)));
-  }
-  uint64_t events(size_t n, uint64_t from, uint64_t to) const {
-    if (to < from) return 0;
-    const uint64_t high = totals[n].at(size_t(to - origin));
-    return from > origin ? high - totals[n].at(size_t(from - origin - 1)) : high;
-  }
-};
-
-std::shared_ptr<EventLog> log_events(Env &env, const std::vector<EventCounter> &counters) {
-  auto log = std::make_shared<EventLog>();
-  log->counters = counters;
-  log->totals.resize(counters.size());
-  log->origin = env.cycle();
-  env.monitors.push_back([&env, log] { log->step(env); });
-  return log;
-}
-
 }  // namespace
 
 // CRB_STATS_IRQ_ENABLE set or cleared with apply clock t_e + 3 to t_e + 8 of a window, so that the
@@ -1408,15 +1407,7 @@ TestRegistrar stats_counter_edges("stats_counter_edges", 200000, [](Env &env) {
       env.source[c][k].file_offset = uint64_t(k);
     }
 
-  std::vector<EventCounter> counters;
-  for (int c = 0; c < CHAINS; c++)
-    for (int k = 0; k < CARRIERS; k++) {
-      counters.push_back({sr::sat_gain(c, k), [c, k](Env &e) { return e.model().chain(c).status().duc_sat_gain[k]; }});
-      counters.push_back(
-          {sr::sat_halfband(c, k), [c, k](Env &e) { return e.model().chain(c).status().duc_sat_halfband[k]; }});
-      counters.push_back(
-          {sr::sat_interp(c, k), [c, k](Env &e) { return e.model().chain(c).status().duc_sat_interp[k]; }});
-    }
+  const std::vector<EventCounter> counters = saturation_counters();
   const size_t target = 0;
   auto log = log_events(env, counters);
   std::vector<uint64_t> cleared(counters.size());
