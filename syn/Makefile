@@ -121,7 +121,7 @@ NETLIST_UNITS := $(foreach module,$(NETLIST_MODULES),$(filter $(module) $(module
 netlists: $(foreach unit,$(NETLIST_UNITS),$(BUILD)/$(unit)/netlist.v $(foreach below,$(HIER_BELOW_$(unit)),$(BUILD)/$(below)/netlist.v))
 
 # the revision whose units the synthesis figures were taken on
-EQUIV_BASE ?= 4fb80ae
+EQUIV_BASE ?= 9949c8d
 EQUIV_DIR := $(abspath $(BUILD))/equiv
 EQUIV_JOBS ?= 4
 

@@ -76,13 +76,13 @@ Run it with `make -j2 synth` to keep two flow runs at a time.
 
 ## Equivalence
 
-`make equiv` proves that the units of the tree implement the same logic as the units that `make synth` last mapped, so that the synthesis and timing figures still describe the tree after changes that keep the logic. It elaborates revision `EQUIV_BASE` (default `4fb80ae`, whose RTL is that of the last synthesis figures) and the tree with `make -C syn hier`, both cut with the tree's `UNITS`, and pairs their units from the top down by instance name. A unit whose name is unchanged has the same text. The top's name carries no hash, so the top is always proved, and a proof from an earlier run in the same folder is taken only for the same top text. Every other pair is proved by `equiv.py` with yosys: both units flattened, the units below them kept as black boxes under their old names, `equiv_make`, `equiv_simple -seq 4`, `equiv_induct -seq 4` and `equiv_status -assert`. A unit passes only if yosys reports every `$equiv` cell proven.
+`make equiv` proves that the units of the tree implement the same logic as the units that `make synth` last mapped, so that the synthesis and timing figures still describe the tree after changes that keep the logic. It elaborates revision `EQUIV_BASE` (default `9949c8d`, the revision of the current synthesis figures) and the tree with `make -C syn hier`, both cut with the tree's `UNITS`, and pairs their units from the top down by instance name. A unit whose name is unchanged has the same text. The top's name carries no hash, so the top is always proved, and a proof from an earlier run in the same folder is taken only for the same top text. Every other pair is proved by `equiv.py` with yosys: both units flattened, the units below them kept as black boxes under their old names, `equiv_make`, `equiv_simple -seq 4`, `equiv_induct -seq 4` and `equiv_status -assert`. A unit passes only if yosys reports every `$equiv` cell proven.
 
 Registers renamed since the base are listed in `equiv_renames.txt`, so that they are matched by their new names. An internal net whose bits are ordered differently in the two texts (an unpacked array written as a packed one), or one that differs only where no port can see it (the sign of a zero that an adder ignores), cannot be matched by name. Such nets that are known are listed per module in `equiv_unmatched.txt`, together with the child units that a proof must inline because those nets reach them. When a proof leaves only such nets unproven, and none of them is a port, it is run again with them left out of the matching, at most three more times, and the summary names them. Leaving a net out removes a match point and never an obligation, because every port is still matched and proved. A proof that runs past `--timeout` (two hours per unit) fails. The summary (`BUILD/equiv/summary.txt`) gives one line per unit.
 
 ## Layout
 
-`make pnr` lays out every unit of the shipped design with the stock OpenROAD flow, starting from the synthesis netlists (`SYNTH_NETLIST_FILES`). The design has 7.35 million standard cells and 337 macros, far beyond what one flat run can place and route on this machine, so it is laid out bottom-up. A unit of at most `PNR_WHOLE_CELLS` (40,000) standard cells, counted with every unit below it, is laid out whole. A larger unit is laid out from its own netlist, and each of its child units is placed as a hard macro (a block) from the child's own layout. Every run goes through floorplan, automatic macro placement, tap cells and power grid, global and detailed placement, clock tree synthesis with timing repair, global route with timing repair, detailed route, fill and the final report, in which OpenRCX extracts the parasitics. A run whose layout is a block of a parent then writes its abstract with the flow's `generate_abstract` target.
+`make pnr` lays out every unit of the shipped design with the stock OpenROAD flow, starting from the synthesis netlists (`SYNTH_NETLIST_FILES`). The design has 7.50 million standard cells and 337 macros, far beyond what one flat run can place and route on this machine, so it is laid out bottom-up. A unit of at most `PNR_WHOLE_CELLS` (40,000) standard cells, counted with every unit below it, is laid out whole. A larger unit is laid out from its own netlist, and each of its child units is placed as a hard macro (a block) from the child's own layout. Every run goes through floorplan, automatic macro placement, tap cells and power grid, global and detailed placement, clock tree synthesis with timing repair, global route with timing repair, detailed route, fill and the final report, in which OpenRCX extracts the parasitics. A run whose layout is a block of a parent then writes its abstract with the flow's `generate_abstract` target.
 
 ### Scope
 
@@ -98,7 +98,7 @@ Registers renamed since the base are listed in `equiv_renames.txt`, so that they
 
 The top unit and every child block have a run, so every unit is laid out at least once. A unit held both by a whole unit and by a unit with blocks (`crb_sat_counter` in `crb_regs_chain` and in `crb_stats`) is laid out inside the whole run and again as a block.
 
-The memory wrappers (`crb_ram_1r1w`, `crb_ram_1rw`) are linked rather than laid out as blocks, because registers of the parent drive their macro pins directly. Hold repair can close these flip-flop to macro paths, which fail at BC before placement, only when both ends lie in one layout. A wrapper holds little more than its macro, so a layout of its own would leave hold repair almost nothing to work with, and its pins have no timing of their own without the registers that drive them.
+The memory wrappers (`crb_ram_1r1w`, `crb_ram_1rw`) are linked rather than laid out as blocks, because registers of the parent drive their macro pins directly. Hold repair can close these flip-flop to macro paths, whose hold buffers global placement removes, only when both ends lie in one layout. A wrapper holds little more than its macro, so a layout of its own would leave hold repair almost nothing to work with, and its pins have no timing of their own without the registers that drive them.
 
 A parent reads a block from the abstract of the block's run: `<unit>.lef` from `write_abstract_lef -bloat_occupied_layers` and one Liberty timing model per corner from `write_timing_model` (`<unit>_WC.lib`, `<unit>_BC.lib`). The abstract covers every layer that the block uses with an obstruction over the whole block, so the parent can reach the block's power pins only from a layer above the block's top layer. Each run therefore has a height, which is 0 for a whole run or a run without child blocks and otherwise one more than that of its highest child block. The run routes its signals from M2 up to the layer that `PNR_LAYERS` gives for its height, and the power stripes of that layer are its power pins.
 
