@@ -2950,4 +2950,4 @@ The additions come to 18 to 19 minutes of CPU time. Both ``.ci/run`` figures abo
 Not run
 -------
 
-Layout (``make pnr``) has routed four of its 61 runs clean from the current netlists, and no parent above them. Gate-level simulation covers 7 unit netlists, four top-level tests of the reduced top's netlist on one seed each, and the reduced top from X in three parts, with the second chain in none. The shipped-size closed loop runs two carrier data seeds through the polynomial PA model and one through the Wiener-Hammerstein PA model, all on one carrier plan and CFR operating point. The tests added or changed for the output clip of the last CFR stage and for the latency of 314 clocks have not yet been run in a full ``make test``, and the figures of Results for the clip come from runs of their own targets.
+Layout (``make pnr``) has routed four of its 61 runs clean from the current netlists, and no parent above them. Gate-level simulation covers 7 unit netlists, four top-level tests of the reduced top's netlist on one seed each, and the reduced top from X in three parts, with the second chain in none. The shipped-size closed loop runs two carrier data seeds through the polynomial PA model and one through the Wiener-Hammerstein PA model, all on one carrier plan and CFR operating point.
