@@ -1685,7 +1685,7 @@ Two children of the top have outputs that an input reaches without a register: `
 Results
 ~~~~~~~
 
-The current RTL (revision ``9949c8d``, with the hold buffers, the statistics registers and the units of the split) passes ``make synth``, as given under Hold at the memory macros below. That run synthesized only the units whose elaborated text changed, in a build folder of revision ``15fe05e`` whose netlists it kept for every other unit. ``make synth`` has not been run from an empty build folder on the current RTL. The run before it was made at the clock of 368.64 MHz (2712.67 ps in both constraint files) on revision ``4fb80ae`` in a new build folder, so every unit was synthesized and timed again. It covers the output clip of the last CFR stage (``crb_cfr_clip``, two per last stage, with its own ``crb_cfr_rsqrt``) and the clip counter of the chain registers. The table gives its timed units. The design has 7,351,858 standard cells and 337 macros over 58 units. Every unit meets setup at both corners, the worst being ``crb_stats`` at +461.6 ps at WC. Hold fails exactly where it failed at 2.713 ns: the flip-flop to macro pins of the CFR stages by at most 2.3 ps at BC, the 64 delay-line data pins of each cancellation unit timed alone by 30.0 ps, and the feedthrough outputs of the engine and the chain (Hold at the memory macros). All three stage variants have +1200.2 ps of setup at WC.
+The current RTL (unchanged since revision ``9949c8d``, with the hold buffers, the statistics registers and the units of the split) passes ``make synth`` from an empty build folder on revision ``0df9920``, as given under Hold at the memory macros below. The run took 66 min of wall time with the target's two jobs, the first 21 min beside the last mutant proofs of a ``.ci/run``. Synthesis took 57.8 min and timing 58.3 min in total, and the largest timing run (a chain) used 7.9 GB. The run before it was made at the clock of 368.64 MHz (2712.67 ps in both constraint files) on revision ``4fb80ae`` in a new build folder, so every unit was synthesized and timed again. It covers the output clip of the last CFR stage (``crb_cfr_clip``, two per last stage, with its own ``crb_cfr_rsqrt``) and the clip counter of the chain registers. The table gives its timed units. The design has 7,351,858 standard cells and 337 macros over 58 units. Every unit meets setup at both corners, the worst being ``crb_stats`` at +461.6 ps at WC. Hold fails exactly where it failed at 2.713 ns: the flip-flop to macro pins of the CFR stages by at most 2.3 ps at BC, the 64 delay-line data pins of each cancellation unit timed alone by 30.0 ps, and the feedthrough outputs of the engine and the chain (Hold at the memory macros). All three stage variants have +1200.2 ps of setup at WC.
 
 ==============================  =========  ========  ========  =======  ========  =======
 unit, 2712.67 ps, ``4fb80ae``   instances  cells     WC setup  WC hold  BC setup  BC hold
@@ -1793,7 +1793,7 @@ Equivalence
 Hold at the memory macros
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The hold time of the ASAP7 memory macro views (50 ps at both corners) is longer than the clock-to-output delay of a flip-flop at BC (47.7 ps) and than the 20 ps minimum input budget of a unit timed alone. Without further logic every register that drives a macro pin directly failed hold before placement (15,060 pins in the CFR stages, worst -2.3 ps), and so did the delay-line data pins of each cancellation unit and the read pins of the solver's work unit timed alone (-30.0 ps). The RAM wrappers therefore place a hold buffer (``HB4xp67_ASAP7_75t_R``) on every macro input pin but the clocks, in their ASAP7 macro branches only, and ``make synth`` of revision ``9949c8d`` meets hold in every unit in the incremental run given under Results above: at least +2.6 ps at WC and +10.8 ps at BC. Every unit meets setup, the worst being ``crb_align_gain_sum`` at +487.5 ps at WC, and ``crb_stats``, whose counter clears and events are now registered next to each counter, has +584.2 ps. The design has 7,495,078 standard cells and 337 macros over 67 units, and the target passes. Global placement in ``make pnr`` removes the buffers with every other buffer, so in layout these paths rest on the flow's own hold repair (known issues).
+The hold time of the ASAP7 memory macro views (50 ps at both corners) is longer than the clock-to-output delay of a flip-flop at BC (47.7 ps) and than the 20 ps minimum input budget of a unit timed alone. Without further logic every register that drives a macro pin directly failed hold before placement (15,060 pins in the CFR stages, worst -2.3 ps), and so did the delay-line data pins of each cancellation unit and the read pins of the solver's work unit timed alone (-30.0 ps). The RAM wrappers therefore place a hold buffer (``HB4xp67_ASAP7_75t_R``) on every macro input pin but the clocks, in their ASAP7 macro branches only, and ``make synth`` of the current RTL meets hold in every unit: at least +2.6 ps at WC and +10.8 ps at BC. Every unit meets setup, the worst being ``crb_align_gain_sum`` at +487.5 ps at WC, and ``crb_stats``, whose counter clears and events are now registered next to each counter, has +584.2 ps. The design has 7,495,078 standard cells and 337 macros over 67 units, and the target passes. Global placement in ``make pnr`` removes the buffers with every other buffer, so in layout these paths rest on the flow's own hold repair (known issues).
 
 Not run
 ~~~~~~~

@@ -88,9 +88,9 @@ Measured on this repository's own testbenches. Each figure names the make target
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
 | the reduced top's synthesized netlist (2,709,095 cells, 73 macros, synthesized before the last RTL changes, which the verification chapter names) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
 | the reduced top's netlist from X in Icarus through reset, then APB reads, an AXI read and carrier beats | every control output known after reset | every control output known and every answer as specified, in three runs of 0.70 to 0.87 million cells, because the whole netlist needs about 25 GB to compile; the second chain is in no run | `make gls-top-x` |
-| setup slack before placement, whole shipped design, slow corner, 2712.67 ps clock | positive | at least +487.5 ps in every unit (`crb_align_gain_sum`), +584.2 ps in `crb_stats`; 7,495,078 cells and 337 macros over 67 units, revision `9949c8d`, the current RTL. That run synthesized only the units whose elaborated text changed, in a build folder of revision `15fe05e` whose netlists it kept for every other unit; `make synth` has not been run from an empty build folder on the current RTL | `make synth` |
+| setup slack before placement, whole shipped design, slow corner, 2712.67 ps clock | positive | at least +487.5 ps in every unit (`crb_align_gain_sum`), +584.2 ps in `crb_stats`; 7,495,078 cells and 337 macros over 67 units, from an empty build folder on revision `0df9920`, whose RTL is that of `9949c8d` and current | `make synth` |
 | style changes outside the two-band units (upconverter saturation in one function, named enumeration and pipeline widths), against the synthesized units of revision `ea60c42` | every changed unit proved equivalent | 54 units: 28 unchanged, the other 26 (the top included) proved equivalent, none failed, on revision `66e60f2`; the alignment unit's radicand and 27 nets of the solver's complex MAC are left out of the matching, and every port is proved. The synthesis figures above were later taken on the current RTL, so no unit depends on this proof for its figures | `make equiv` |
-| hold slack before placement, slow and fast corners, and the budgets between the top's units | positive | at least +2.6 ps at WC and +10.8 ps at BC in every unit, with a hold buffer on every memory macro input pin but the clocks; registered unit outputs reach the next unit's inputs by 499.6 ps against the 813.8 ps budget at WC, and the 18 outputs that inputs reach without a register go to block outputs only; `make synth` passes, revision `9949c8d`, in the same incremental run as the setup figures above | `make synth` |
+| hold slack before placement, slow and fast corners, and the budgets between the top's units | positive | at least +2.6 ps at WC and +10.8 ps at BC in every unit, with a hold buffer on every memory macro input pin but the clocks; registered unit outputs reach the next unit's inputs by 499.6 ps against the 813.8 ps budget at WC, and the 18 outputs that inputs reach without a register go to block outputs only; `make synth` passes, in the same run as the setup figures above | `make synth` |
 | layout of every unit, whole up to 40,000 cells with the units below it and otherwise with its child units as blocks (61 runs on the current tree): routed, DRC, setup and hold slack after routing at WC and BC, 2712.67 ps clock | every run routed, no violation, positive slack | `crb_protect_chain`, `crb_solver_newton`, `crb_regs_chain` and `crb_sat_counter` routed clean from their current netlists, and `crb_regs_chain` with twenty `crb_sat_counter` blocks routed clean in a test at a lower threshold; the other runs, among them every parent up to `crb_dfe_top`, were not made, **failing** (known issues, synthesis folder's README) | `make pnr` |
 
 Revision `02df3cd` (the current RTL and tests) passed every target of the test command with `.ci/run` from a fresh clone with an empty HOME on eight cores in 61 min 54 s, about 255 min of CPU time; the last 20 minutes were M94's eqy proof alone on one core until the runner stopped it at its limit, while a two-core run of the same tests used two other cores. On two cores (`taskset -c 0,1`) `.ci/run` passed in 114 min 31 s on revision `b97e378` (the same RTL and tests), of which the last 29.5 min were M94's proof until its limit; this is inside the two-hour limit and above the 100-minute aim (known issues).

@@ -76,7 +76,7 @@ Run it with `make -j2 synth` to keep two flow runs at a time.
 
 ## Equivalence
 
-`make equiv` proves that the units of the tree implement the same logic as the units that `make synth` last mapped, so that the synthesis and timing figures still describe the tree after changes that keep the logic. It elaborates revision `EQUIV_BASE` (default `9949c8d`, the revision of the current synthesis figures) and the tree with `make -C syn hier`, both cut with the tree's `UNITS`, and pairs their units from the top down by instance name. A unit whose name is unchanged has the same text. The top's name carries no hash, so the top is always proved, and a proof from an earlier run in the same folder is taken only for the same top text. Every other pair is proved by `equiv.py` with yosys: both units flattened, the units below them kept as black boxes under their old names, `equiv_make`, `equiv_simple -seq 4`, `equiv_induct -seq 4` and `equiv_status -assert`. A unit passes only if yosys reports every `$equiv` cell proven.
+`make equiv` proves that the units of the tree implement the same logic as the units that `make synth` last mapped, so that the synthesis and timing figures still describe the tree after changes that keep the logic. It elaborates revision `EQUIV_BASE` (default `9949c8d`, the last revision that changed the RTL, whose units the current synthesis figures describe) and the tree with `make -C syn hier`, both cut with the tree's `UNITS`, and pairs their units from the top down by instance name. A unit whose name is unchanged has the same text. The top's name carries no hash, so the top is always proved, and a proof from an earlier run in the same folder is taken only for the same top text. Every other pair is proved by `equiv.py` with yosys: both units flattened, the units below them kept as black boxes under their old names, `equiv_make`, `equiv_simple -seq 4`, `equiv_induct -seq 4` and `equiv_status -assert`. A unit passes only if yosys reports every `$equiv` cell proven.
 
 Registers renamed since the base are listed in `equiv_renames.txt`, so that they are matched by their new names. An internal net whose bits are ordered differently in the two texts (an unpacked array written as a packed one), or one that differs only where no port can see it (the sign of a zero that an adder ignores), cannot be matched by name. Such nets that are known are listed per module in `equiv_unmatched.txt`, together with the child units that a proof must inline because those nets reach them. When a proof leaves only such nets unproven, and none of them is a port, it is run again with them left out of the matching, at most three more times, and the summary names them. Leaving a net out removes a match point and never an obligation, because every port is still matched and proved. A proof that runs past `--timeout` (two hours per unit) fails. The summary (`BUILD/equiv/summary.txt`) gives one line per unit.
 
