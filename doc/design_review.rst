@@ -175,4 +175,4 @@ These faults were found after release by tests against the requirements. The out
      - high
      - The last stage clips its output to its threshold. A sample whose power is above T^2 is scaled by T / \|y\| less a margin that keeps every clipped sample under the threshold, and each clipped sample counts in CRB_CH_CNT_CFR_CLIP. The clip adds 13 clocks, so the last stage takes 89 clocks and the latency from strobe to DAC port is 314.
      - ``cfr-unit`` (the clip build judges the invariant on every valid sample of every test, with clip_threshold_edges, clip_full_scale, clip_power_edges, clip_bypass, clip_plan_marker, clip_close_markers, clip_markers_lock_spacing, clip_flush and clip_dense_drops), ``cfr-target`` and ``cfr-bound`` (every valid sample of the last stage judged), ``tb-smoke:shipped_cfr_clip`` and ``tb-test:cfr_clip_drops`` (every DAC sample within 8500 + 1 LSB unless a counted, dropped peak lies within 64 samples, the counter equal to the model's), ``model-test`` (clip arithmetic, clip stage, twin and counter)
-     - pass (``make test`` of revision ``02df3cd``). ``cfr-unit:clip_marker_burst_g2`` (four markers 20 clocks apart, outside the two-marker limit of the CFR chapter) fails and is listed as a known issue
+     - pass (``make test`` of revision ``45365a0``). ``cfr-unit:clip_marker_burst_g2`` (four markers 20 clocks apart, outside the two-marker limit of the CFR chapter) fails and is listed as a known issue

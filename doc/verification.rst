@@ -130,7 +130,7 @@ Test plan
      - passing
    * - last CFR stage within its threshold plus 1 LSB outside counted, dropped peaks, every clipped sample counted: thresholds of 0 and 46341, full scale and saturation before the clip, powers of exactly T^2 and T^2 + 1, bypassed beats, plan markers inside clipped runs and as close as the plan lock allows, flushes, clusters denser than the generators, and one carrier under thresholds of 9500, 9000 and 8500 at the DAC port
      - unit: CFR clip_threshold_edges, clip_full_scale, clip_power_edges, clip_bypass, clip_plan_marker, clip_close_markers, clip_markers_lock_spacing, clip_marker_burst, clip_flush, clip_dense_drops and every other test of the clip build; top: cfr_clip_drops; shipped: shipped_cfr_clip; ``make cfr-target``, ``make cfr-bound``
-     - passing (``make test`` of revision ``02df3cd``). clip_marker_burst (four markers 20 clocks apart, outside the two-marker limit of the CFR chapter) fails and is listed as a known issue
+     - passing (``make test`` of revision ``45365a0``). clip_marker_burst (four markers 20 clocks apart, outside the two-marker limit of the CFR chapter) fails and is listed as a known issue
    * - CRB_CH_CNT_CFR_CLIP of every built stage: reset value, address window, access in the register sweeps and on every chain of the shipped build, a clear in the clock of clipped samples, zero in every stage but the last
      - top: reg_reset_values, reg_access, reg_random, apb_corners, apb_window, clear_race, cfr_stage0, cfr_active, cfr_clip_drops; shipped: shipped_chain_map, shipped_cfr_clip
      - passing
@@ -2286,19 +2286,19 @@ Results
      - ``tb-test`` (cfr_clip_drops)
    * - self-checking suites, unit and top level, targets included
      - all pass
-     - 695 passed, 0 failed (revision ``02df3cd``); the crest-factor miss and clip_marker_burst_g2 of ``cfr-unit`` are listed, not counted
+     - 698 passed, 0 failed (revision ``45365a0``); the crest-factor miss and clip_marker_burst_g2 of ``cfr-unit`` are listed, not counted
      - ``test``
    * - proofs with their simulation twins and deliberate test bugs
      - all pass
-     - 34 passed, 0 failed (revision ``02df3cd``)
+     - 34 passed, 0 failed (revision ``45365a0``)
      - ``formal``
    * - deliberate one-line RTL faults of the mutant table caught
      - every row, at most two waived
-     - 100 rows: 96 killed by their tests, 2 proved equivalent with eqy (M18, M21), 2 waived with their reasons (M43, and M94, whose proof the runner stopped at its 1,800 s limit), all in one run (revision ``02df3cd``)
+     - 100 rows: 96 killed by their tests, 2 proved equivalent with eqy (M18, M21), 2 waived with their reasons (M43, and M94, whose proof the runner stopped at its 1,800 s limit), all in one run (revision ``45365a0``)
      - ``mutants``
    * - line and branch coverage of the RTL, and the test plan's cover points
      - 90 % each, every cover point
-     - 99.1 % of lines (5,335 of 5,381) and 98.4 % of branches (1,875 of 1,906); 66 of 66 cover points (revision ``02df3cd``)
+     - 99.1 % of lines (5,360 of 5,407) and 98.3 % of branches (1,878 of 1,910); 66 of 66 cover points (revision ``45365a0``)
      - ``coverage``
    * - PAPR at 0.01 % CCDF and CFR-added EVM per carrier
      - 7.5 dB and 2.0 %
@@ -2759,7 +2759,7 @@ configuration with a control fault in that partition (apply taken with the
 bypass flag not inverted) fails in the partition of the first lane's apply
 input. The proof is longer than the runner's default limit of 1800 s per
 step, so ``make mutants`` can stop it at that limit, as it did in the
-``.ci/run`` of revision ``02df3cd``. For that case M94 is
+``.ci/run`` of revisions ``02df3cd`` and ``45365a0``. For that case M94 is
 waived in ``dv/mutants/waivers.tsv``, the second of the two waivers the
 table allows. With the RAM wrappers blackboxed the proof also holds, but it
 took 2,092 s with one job, still above the limit, so the table keeps the proof
@@ -2888,6 +2888,9 @@ The shipped build runs on one simulation thread. Verilator's worker threads wait
    * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, revision ``02df3cd``
      - 61 min 54 s (about 255 min of CPU time, the machine's busy time over the run)
      - every target passed: ``make test`` 695 passed and 0 failed, coverage, 34 proofs and all 100 mutant rows (96 killed, 2 equivalent, 2 waived); the last 20 minutes were M94's eqy proof alone on one core until the runner stopped it at 1,800 s, and in those minutes a two-core run of the same tests used two other cores
+   * - ``.ci/run`` from a fresh clone with an empty HOME, all eight cores, revision ``45365a0``
+     - 70 min 26 s
+     - every target passed: ``make test`` 698 passed and 0 failed, coverage, 34 proofs and all 100 mutant rows (96 killed, 2 equivalent, 2 waived); the runner stopped M94's eqy proof at 1,800 s, and a ``make synth`` of two jobs shared the machine for the last 21 minutes, the final mutant rows
    * - ``.ci/run`` from a fresh clone with an empty HOME, two cores (``taskset -c 0,1``), revision ``b97e378`` (the RTL and tests of ``02df3cd``)
      - 114 min 31 s
      - every target passed with the figures of the eight-core run above; lint, elaboration and ``make test`` took 56 min, coverage, the proofs and the mutant rows other than M94 28.5 min, and M94's eqy proof ran alone on one core for the last 29.5 min until the runner stopped it at 1,800 s; the eight-core run used the other cores during its first 22 minutes

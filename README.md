@@ -81,10 +81,10 @@ Measured on this repository's own testbenches. Each figure names the make target
 | upconverter images and NCO spurs, RTL output | 70 dB and 90 dB below the carrier | -86.5 dBc and -113.5 dBc | `make duc-spectrum` |
 | accumulator and solver durations | 52,000 and 8,000 clocks | 49,828 and 4,933 | `make accum-unit`, `make solver-unit` |
 | alignment estimate, start to estimates | 22,000 clocks | 21,118 | `make tb-test` (assertion a_estimation_clocks) |
-| self-checking tests, unit and top level, targets included | all pass | 695 passed, 0 failed in the `.ci/run` of revision `02df3cd`, the current RTL and tests; the crest-factor miss and cfr-unit:clip_marker_burst_g2 are listed, not counted | `make test` |
-| proofs and their test bugs | all pass | 34 passed, 0 failed (five proofs, their simulation twins and test bugs), revision `02df3cd` | `make formal` |
-| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 100 rows in one run of revision `02df3cd`: 96 killed by their tests, 2 proved equivalent with eqy (M18, M21) and 2 waived with their reasons: M43, and M94 (the reset value of the clip's bypass register), whose eqy proof was stopped at the runner's limit of 1,800 s per step; the same proof passed in the runner with `--limit 5400` in 3,017 s with two jobs | `make mutants` |
-| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 99.1 % lines (5,335 of 5,381), 98.4 % branches (1,875 of 1,906); 66 of 66 cover points, revision `02df3cd` | `make coverage` |
+| self-checking tests, unit and top level, targets included | all pass | 698 passed, 0 failed in the `.ci/run` of revision `45365a0`; the crest-factor miss and cfr-unit:clip_marker_burst_g2 are listed, not counted | `make test` |
+| proofs and their test bugs | all pass | 34 passed, 0 failed (five proofs, their simulation twins and test bugs), revision `45365a0` | `make formal` |
+| deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 100 rows in one run of revision `45365a0`: 96 killed by their tests, 2 proved equivalent with eqy (M18, M21) and 2 waived with their reasons: M43, and M94 (the reset value of the clip's bypass register), whose eqy proof was stopped at the runner's limit of 1,800 s per step; the same proof passed in the runner with `--limit 5400` in 3,017 s with two jobs | `make mutants` |
+| line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 99.1 % lines (5,360 of 5,407), 98.3 % branches (1,878 of 1,910); 66 of 66 cover points, revision `45365a0` | `make coverage` |
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
 | the reduced top's synthesized netlist (2,709,095 cells, 73 macros, synthesized before the last RTL changes, which the verification chapter names) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
 | the reduced top's netlist from X in Icarus through reset, then APB reads, an AXI read and carrier beats | every control output known after reset | every control output known and every answer as specified, in three runs of 0.70 to 0.87 million cells, because the whole netlist needs about 25 GB to compile; the second chain is in no run | `make gls-top-x` |
@@ -93,7 +93,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | hold slack before placement, slow and fast corners, and the budgets between the top's units | positive | at least +2.6 ps at WC and +10.8 ps at BC in every unit, with a hold buffer on every memory macro input pin but the clocks; registered unit outputs reach the next unit's inputs by 499.6 ps against the 813.8 ps budget at WC, and the 18 outputs that inputs reach without a register go to block outputs only; `make synth` passes, in the same run as the setup figures above | `make synth` |
 | layout of every unit, whole up to 40,000 cells with the units below it and otherwise with its child units as blocks (61 runs on the current tree): routed, DRC, setup and hold slack after routing at WC and BC, 2712.67 ps clock | every run routed, no violation, positive slack | `crb_protect_chain`, `crb_solver_newton`, `crb_regs_chain` and `crb_sat_counter` routed clean from their current netlists, and `crb_regs_chain` with twenty `crb_sat_counter` blocks routed clean in a test at a lower threshold; the other runs, among them every parent up to `crb_dfe_top`, were not made, **failing** (known issues, synthesis folder's README) | `make pnr` |
 
-Revision `02df3cd` (the current RTL and tests) passed every target of the test command with `.ci/run` from a fresh clone with an empty HOME on eight cores in 61 min 54 s, about 255 min of CPU time; the last 20 minutes were M94's eqy proof alone on one core until the runner stopped it at its limit, while a two-core run of the same tests used two other cores. On two cores (`taskset -c 0,1`) `.ci/run` passed in 114 min 31 s on revision `b97e378` (the same RTL and tests), of which the last 29.5 min were M94's proof until its limit; this is inside the two-hour limit and above the 100-minute aim (known issues).
+Revision `45365a0` passed every target of the test command with `.ci/run` from a fresh clone with an empty HOME on eight cores in 70 min 26 s. The runner stopped M94's eqy proof at its limit of 1,800 s, and the last 21 minutes, the final mutant rows, shared the machine with a `make synth` of two jobs. On two cores (`taskset -c 0,1`) `.ci/run` passed in 114 min 31 s on revision `b97e378` (the RTL and tests of `02df3cd`), of which the last 29.5 min were M94's proof until its limit; this is inside the two-hour limit and above the 100-minute aim (known issues). The current tree has not been timed on two cores.
 
 ## Known issues
 
