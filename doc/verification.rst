@@ -2147,7 +2147,42 @@ Two units had outputs that depended on initial values. ``crb_axi_mem`` drove ``o
 Reduced top under the top-level harness
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-``make gls-top`` (part of ``make gls``) synthesizes the reduced top with the rules of ``make synth`` (``TOP_PARAMS`` of the reduced build, in a synthesis folder of its own) and runs tests of the top-level suite on the linked unit netlists, with the C++ harness and the reference model unchanged. Every DAC beat, every carrier ``tready``, every APB and AXI answer, ``o_irq`` and ``o_obs_chain_sel`` are compared with the model in every clock, as in the RTL suite. The netlist has 2,709,095 standard cells and 73 macros (36 fakeram7_256x32, 21 fakeregfile_128x64, 16 fakeram7_2048x39) in 54 unit netlists. The macros run on the models of ``dv/macros``. The netlist was synthesized before the last RTL changes of the release: the CFR stage's single output driver and the style changes, which ``make equiv`` proves equivalent to the synthesized text, and the alignment unit's refusal of a pass request that comes with a start (a case that, by reasoning, the engine does not produce). Neither ``make gls-top`` nor ``make gls-top-x`` was run again after them.
+``make gls-top`` (part of ``make gls``) synthesizes the reduced top with the rules of ``make synth`` (``TOP_PARAMS`` of the reduced build, in a synthesis folder of its own) and runs tests of the top-level suite on the linked unit netlists, with the C++ harness and the reference model unchanged. Every DAC beat, every carrier ``tready``, every APB and AXI answer, ``o_irq`` and ``o_obs_chain_sel`` are compared with the model in every clock, as in the RTL suite. The netlist has 2,709,095 standard cells and 73 macros (36 fakeram7_256x32, 21 fakeregfile_128x64, 16 fakeram7_2048x39) in 54 unit netlists. The macros run on the models of ``dv/macros``. The netlist was synthesized from the RTL of revision ``441fc24`` at a clock constraint of 2.713 ns. The build records of that run are not kept, and the elaborated units of the reduced top are the same at every revision from ``0c65df9`` to ``6b22115``, so the netlist is that of any of them. Neither ``make gls-top`` nor ``make gls-top-x`` has been run since, so the netlist lacks every change of the table below.
+
+.. list-table:: Changes since the reduced top's netlist
+   :header-rows: 1
+   :widths: 50 22 28
+
+   * - Change
+     - Revisions
+     - Logic
+   * - the CFR stage drives its output stream from one process
+     - ``4eb7261``
+     - proved equivalent to the synthesized stages
+   * - the alignment unit ignores a pass request in the clock of a start request
+     - ``c4eedba``
+     - changed (a case that, by reasoning, the engine does not produce)
+   * - style changes in the upconverter, the register blocks, the memory port, the alignment and capture units, the solver, the actuator, the conditioner, the statistics unit and the CFR cancellation unit
+     - the ten RTL commits from ``ea60c42`` to ``66e60f2``
+     - proved equivalent by ``make equiv`` against ``ea60c42``
+   * - band splitter ahead of the actuator in every chain, branch signal and index sources in the actuator and the SOURCE and INDEX fields of the tap registers (18 clocks more latency)
+     - merged in ``b2e4571``
+     - changed
+   * - band rail and joint power with 3:2 rows ahead of one carry-propagate add, the rail's centre sample from the splitter's history, the branch settings image in the control package, the rail's padding in one conditional
+     - ``e394261``, ``c315a64``, ``0bbbc8a``, ``1c48bec``
+     - changed
+   * - output clip of the last CFR stage with its threshold queue, the detector's threshold outputs and CRB_CH_CNT_CFR_CLIP (latency 314 clocks)
+     - ``a7b8095`` to ``4fb80ae``
+     - changed
+   * - clock constraint of 2712.67 ps
+     - ``478b639``
+     - same RTL, mapped again
+   * - counter clears and events of the statistics unit registered next to each counter
+     - ``dc2c082``
+     - changed, the register view unchanged
+   * - hold buffers on the memory macro input pins, in the macro builds only
+     - ``de46e7a``
+     - buffers added
 
 Verilator does not read the primitives of the ASAP7 cell models, so Yosys builds a behavioural model of every cell from the function of its Liberty description (the RVT libraries of the slow corner, which synthesis maps to) at run time into the build folder. A single Verilator run of the whole netlist needs more memory than the machine has (its first pass passed 10 GB within 90 s), so every unit of 2,000 cells or more is verilated alone into a library (``--lib-create``), the units below it first, and ``crb_gls_top`` links them and gives the harness the unpacked-array ports of the RTL top. Verilator cannot resolve module names that contain a double underscore, so the unit copies in the build folder are named with one (``crb_dpd_mag_fb09b8c387``). The flip-flops start from random values (``--x-initial unique``), as in the RTL suite, and the simulation is two-state with zero delay.
 

@@ -86,7 +86,7 @@ Measured on this repository's own testbenches. Each figure names the make target
 | deliberate one-line RTL faults (mutant table) caught | every row, at most two waived | 100 rows in one run of revision `45365a0`: 96 killed by their tests, 2 proved equivalent with eqy (M18, M21) and 2 waived with their reasons: M43, and M94 (the reset value of the clip's bypass register), whose eqy proof was stopped at the runner's limit of 1,800 s per step; the same proof passed in the runner with `--limit 5400` in 3,017 s with two jobs | `make mutants` |
 | line and branch coverage of the RTL, and the test plan's cover points | 90 % each, every cover point | 99.1 % lines (5,360 of 5,407), 98.3 % branches (1,878 of 1,910); 66 of 66 cover points, revision `45365a0` | `make coverage` |
 | gate-level simulation from X of seven unit netlists (crb_timing, crb_dac_port, crb_axi_mem, crb_adapt_seq, crb_regs_adapt, crb_protect, crb_out_cond) | no X on any output after reset, every output equal to the RTL | 7 of 7 units, 0 mismatches and 0 X outputs | `make gls` |
-| the reduced top's synthesized netlist (2,709,095 cells, 73 macros, synthesized before the last RTL changes, which the verification chapter names) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
+| the reduced top's synthesized netlist (2,709,095 cells, 73 macros, synthesized from the RTL of revision `441fc24`; the verification chapter lists every RTL change since, none of them in this netlist) under the top-level harness, bit-exact with the model | one top-level test with a LUT swap and one adaptation iteration from capture to swap | 4 of 4 tests pass: smoke_changes, lut_swap, cfr_active, capture_checks (414,566 clocks at 96 to 145 clocks/s) | `make gls-top` |
 | the reduced top's netlist from X in Icarus through reset, then APB reads, an AXI read and carrier beats | every control output known after reset | every control output known and every answer as specified, in three runs of 0.70 to 0.87 million cells, because the whole netlist needs about 25 GB to compile; the second chain is in no run | `make gls-top-x` |
 | setup slack before placement, whole shipped design, slow corner, 2712.67 ps clock | positive | at least +487.5 ps in every unit (`crb_align_gain_sum`), +584.2 ps in `crb_stats`; 7,495,078 cells and 337 macros over 67 units, from an empty build folder on revision `0df9920`, whose RTL is that of `9949c8d` and current | `make synth` |
 | style changes outside the two-band units (upconverter saturation in one function, named enumeration and pipeline widths), against the synthesized units of revision `ea60c42` | every changed unit proved equivalent | 54 units: 28 unchanged, the other 26 (the top included) proved equivalent, none failed, on revision `66e60f2`; the alignment unit's radicand and 27 nets of the solver's complex MAC are left out of the matching, and every port is proved. The synthesis figures above were later taken on the current RTL, so no unit depends on this proof for its figures | `make equiv` |
