@@ -3,7 +3,7 @@ Design review
 
 The architecture was reviewed against the requirements before design work began. Concrete cases were worked through and the budgets recomputed, and every fault that could be shown is listed below with the fix that was taken. A second review against the requirements added cases S1 to S5.
 
-The covering column names each test as ``suite:test``, the suite being the make target that runs it, or names a make target alone. A top-level test runs on every seed that its list gives, and a unit test on every build of its suite. An outcome of pass means that the named tests were run on those builds and seeds and all passed, last in the ``make test`` of revision ``1c48bec``. R2 and R10 refer to the figures of the verification chapter.
+The covering column names each test as ``suite:test``, the suite being the make target that runs it, or names a make target alone. A top-level test runs on every seed that its list gives, and a unit test on every build of its suite. An outcome of pass means that the named tests were run on those builds and seeds and all passed, last in the ``make test`` of revision ``45365a0``. R2 and R10 refer to the figures of the verification chapter.
 
 Faults and fixes
 ----------------
@@ -112,7 +112,7 @@ Faults and fixes
 Concurrent dual-band DPD
 ------------------------
 
-The plan for concurrent dual-band DPD was reviewed against the requirements in the same way before its design began, and each fault below was fixed in the plan. D2 and D3 concern two-band adaptation, which is not built yet (known issues), so they have no covering test. The outcomes of D1, D4 and D5 are those of the tests named, run in the ``make test`` of revision ``1c48bec``.
+The plan for concurrent dual-band DPD was reviewed against the requirements in the same way before its design began, and each fault below was fixed in the plan. D2 and D3 concern two-band adaptation, which is not built yet (known issues), so they have no covering test. The outcomes of D1, D4 and D5 are those of the tests named, run in the ``make test`` of revision ``45365a0``.
 
 .. list-table::
    :header-rows: 1
@@ -146,7 +146,7 @@ The plan for concurrent dual-band DPD was reviewed against the requirements in t
      - An antisymmetric filter with every other tap zero has an odd delay (21 samples for 43 taps), so the through path would move ``sym`` and ``dl`` from ``sample[0]`` to ``sample[1]`` and every flip and ramp after it would land one sample off.
      - low
      - The splitter delays whole beats (18 clocks), so every marker stays on the sample it came with. The one-lane splitter of the engine pads to an even number of samples too.
-     - ``tb-test:dualband_markers`` (swaps and downlink ramps at the DAC on the marked sample at L = 314, which was 301 in the run of revision ``1c48bec``), ``band-unit`` (marker and sample delay at one and two lanes)
+     - ``tb-test:dualband_markers`` (swaps and downlink ramps at the DAC on the marked sample at L = 314, ``make test`` of revision ``45365a0``), ``band-unit`` (marker and sample delay at one and two lanes)
      - pass
    * - D5
      - Holding only the other band 60 dB down allows about 11 taps, whose transitions of about ±134 MHz cover the adjacent channels that each band's correction must reach.

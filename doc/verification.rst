@@ -1293,8 +1293,7 @@ apply clock of the release, and the test checks that placement.
 Results
 ~~~~~~~
 
-Each suite was run on its own build. The shipped-build figure comes from an
-earlier run of the same list.
+Both suites passed in the ``.ci/run`` of revision ``45365a0``.
 
 .. list-table:: Results
    :header-rows: 1
@@ -1323,7 +1322,9 @@ Deliberate test bugs
 These are deliberate test bugs. Each was placed in a copy of the model in a
 scratch tree, never in the product, and the reduced list was run against the
 unchanged RTL. A bug counts as caught when at least one test fails. All 22
-were caught by the final test list.
+were caught. The last seven were run against the test list of revision
+``a244f14`` and not again after the clear-race test's event recording was
+rewritten.
 
 .. list-table:: Deliberate test bugs in the model
    :header-rows: 1
@@ -1505,9 +1506,8 @@ it works out without the model.
        plan at the same strobe; lowest half power -20.9 dBFS
    * - dualband_markers
      - ``make tb-test``
-     - passed in 11 s; 14 swaps and 16 downlink edges at L = 301, before
-       the output clip of the last CFR stage. No run at L = 314 is recorded
-       yet.
+     - passed in 25 s in the ``.ci/run`` of revision ``45365a0``; 14 swaps
+       and 16 downlink edges at L = 314
    * - dualband_split_response
      - ``make tb-test``
      - passed in 12 s; the other half at most -71.2 dB, passing u_A and
@@ -1676,11 +1676,11 @@ What the proofs leave out
 Synthesis and pre-placement timing
 ----------------------------------
 
-The shipped design (four chains, four carriers, three CFR stages, eight pulse generators, twelve DPD branches, the adaptation engine with 64 lanes and 24 basis functions, statistics and protection) is synthesized to ASAP7 by ``make synth``. The top is elaborated once, identical instances are merged, and each of the 54 unique modules is synthesized exactly once with the modules below it as black boxes. The method is described in the synthesis folder's README.
+The shipped design (four chains, four carriers, three CFR stages, eight pulse generators, twelve DPD branches, the adaptation engine with 64 lanes and 24 basis functions, statistics and protection) is synthesized to ASAP7 by ``make synth``. The top is elaborated once, identical instances are merged, and each of the 67 units is synthesized exactly once with the units below it as black boxes. The method is described in the synthesis folder's README.
 
-Every unit below the top is timed with the netlists of all units below it linked in. The top is timed module by module: a flat timing of the assembled netlist did not fit the shared 23 GB machine (OpenROAD had reached 11.8 GB during ``repair_design`` and OpenSTA alone 10.5 GB before reading the constraints, and both runs were stopped). Instead, each child of the top is timed on its own and the top is timed against port models of its children. This is sound because the cross-unit paths at the top start at registered unit outputs (at most 494.8 ps including the glue at WC, against the 814 ps input budget) and the block inputs reach the units without logic. The exceptions are listed below.
+Every unit below the top is timed with the netlists of all units below it linked in. The top is timed module by module: a flat timing of the assembled netlist did not fit the shared 23 GB machine (OpenROAD had reached 11.8 GB during ``repair_design`` and OpenSTA alone 10.5 GB before reading the constraints, and both runs were stopped). Instead, each child of the top is timed on its own and the top is timed against port models of its children. This is sound because the cross-unit paths at the top start at registered unit outputs (at most 499.6 ps including the glue at WC, against the 813.8 ps input budget) and the block inputs reach the units without logic. The exceptions are listed below.
 
-Two children of the top have outputs that an input reaches without a register: ``o_obs_chain_sel`` of the adaptation engine, which shows either the sequencer's chain or CRB_OBS_CTRL.CHAIN_SEL, and ``o_car_tready`` of each chain, which a flush drops in the same clock. The arrival of such an output follows the unit's inputs, so the unit-to-unit budget is checked with the latest output that a register launches in each child. In the port models these outputs start at flip-flops of their own, the top's timing lists every endpoint that they reach, and ``make synth`` fails if any of them reaches anything but a block output. In ``make synth`` of revision ``450b4ab`` all 18 of them (two of the engine, four of each chain) go to block outputs only. The registered outputs leave the engine by 305.1 ps and a chain by 308.0 ps at WC, and the latest registered output of any child (405.1 ps, the AXI memory port) reaches the unit inputs with the glue at 499.6 ps, against the 813.8 ps budget.
+Two children of the top have outputs that an input reaches without a register: ``o_obs_chain_sel`` of the adaptation engine, which shows either the sequencer's chain or CRB_OBS_CTRL.CHAIN_SEL, and ``o_car_tready`` of each chain, which a flush drops in the same clock. The arrival of such an output follows the unit's inputs, so the unit-to-unit budget is checked with the latest output that a register launches in each child. In the port models these outputs start at flip-flops of their own, the top's timing lists every endpoint that they reach, and ``make synth`` fails if any of them reaches anything but a block output. In ``make synth`` of revision ``0df9920`` all 18 of them (two of the engine, four of each chain) go to block outputs only. The registered outputs leave the engine by 305.1 ps and a chain by 296.3 ps at WC, and the latest registered output of any child (405.1 ps, the AXI memory port) reaches the unit inputs with the glue at 499.6 ps, against the 813.8 ps budget.
 
 Results
 ~~~~~~~
@@ -1788,7 +1788,7 @@ The rail routed with no violation and positive slack at both corners. The splitt
 Equivalence
 ~~~~~~~~~~~
 
-``make equiv`` compares the tree with revision ``ea60c42``, whose units the table above describes. Of the 54 units of the shipped design, 28 have the same elaborated text as in ``ea60c42`` and keep their names. The other 26 were proved equivalent to their synthesized text with ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the flattened unit, the units below it kept as black boxes: the top, the adaptation engine, ``crb_align``, ``crb_axi_mem``, ``crb_capture``, the three variants of ``crb_cfr_cancel`` and the three CFR stages above them, ``crb_corr_accum`` (unchanged source whose elaborated cells come out in another order), ``crb_dpd_actuator``, ``crb_dpd_mag``, ``crb_dpd_sum``, ``crb_duc``, ``crb_duc_carrier``, ``crb_oc_correct``, ``crb_oc_farrow``, ``crb_out_cond``, ``crb_regs``, ``crb_regs_adapt``, ``crb_regs_chain``, ``crb_stats``, ``crb_tx_chain`` and ``crb_solver``. The cancellation units differ from the synthesized text only in the generated name of an unnamed block, and the stages only in the names of those children. The upconverter units saturate with one package function in place of four local ones. Two units needed nets left out of the matching. In ``crb_align`` the fine-delay unit's radicand is an unpacked array in one text and a packed one in the other, so its bits cannot be matched by name. In ``crb_solver`` the complex MAC now negates with the package rule, which keeps a zero positive where the old text made it negative. The 27 nets and registers of the MAC and its four adders that carry that sign are listed in ``syn/equiv_unmatched.txt`` and the adders are inlined for the proof, so their sums are proved equal. Every port of both units and every other register are matched and proved. A style rework of the accumulator passed its tests but was not kept, because the flat proof did not close on it (known issues).
+With its default base, revision ``9949c8d``, ``make equiv`` of the current tree finds 66 of its 67 units unchanged and proves the top. The run described here, of revision ``66e60f2``, compared the tree with revision ``ea60c42``, whose units the 2.713 ns table above describes. Of the 54 units of the shipped design, 28 have the same elaborated text as in ``ea60c42`` and keep their names. The other 26 were proved equivalent to their synthesized text with ``equiv_make``, ``equiv_simple`` and ``equiv_induct`` on the flattened unit, the units below it kept as black boxes: the top, the adaptation engine, ``crb_align``, ``crb_axi_mem``, ``crb_capture``, the three variants of ``crb_cfr_cancel`` and the three CFR stages above them, ``crb_corr_accum`` (unchanged source whose elaborated cells come out in another order), ``crb_dpd_actuator``, ``crb_dpd_mag``, ``crb_dpd_sum``, ``crb_duc``, ``crb_duc_carrier``, ``crb_oc_correct``, ``crb_oc_farrow``, ``crb_out_cond``, ``crb_regs``, ``crb_regs_adapt``, ``crb_regs_chain``, ``crb_stats``, ``crb_tx_chain`` and ``crb_solver``. The cancellation units differ from the synthesized text only in the generated name of an unnamed block, and the stages only in the names of those children. The upconverter units saturate with one package function in place of four local ones. Two units needed nets left out of the matching. In ``crb_align`` the fine-delay unit's radicand is an unpacked array in one text and a packed one in the other, so its bits cannot be matched by name. In ``crb_solver`` the complex MAC now negates with the package rule, which keeps a zero positive where the old text made it negative. The 27 nets and registers of the MAC and its four adders that carry that sign are listed in ``syn/equiv_unmatched.txt`` and the adders are inlined for the proof, so their sums are proved equal. Every port of both units and every other register are matched and proved. A style rework of the accumulator passed its tests but was not kept, because the flat proof did not close on it (known issues).
 
 Hold at the memory macros
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -2028,7 +2028,7 @@ near 20 on eight cores). CPU time is user and system time.
      - 27 s
      - 10 passed, 0 failed
 
-Together they add about 14 min of CPU time to the 130.5 min of ``.ci/run``.
+Together they add about 14 min of CPU time to ``.ci/run``.
 ``tb-build-macros`` runs in the build step of ``make test`` beside the other
 two top-level builds, ``tb-test-macros`` is a test group of its own and the
 five unit suites share one group. A whole ``.ci/run`` with the macro builds
@@ -2255,7 +2255,7 @@ Every control output was known from the first reset edge on, and every read retu
 Not run
 ~~~~~~~
 
-Simulation with delays (SDF). The reduced top under the harness runs four of the 137 tests of the reduced top-level list, on one seed each and two-state. From X, the reduced top is never simulated whole: no run holds both chains, the second chain is simulated in none, and units in different runs never meet. The X runs cover reset and 40 clocks of reads only, with no APB write, no accepted carrier beat, no strobe and no observation traffic. The shipped top is not simulated at gate level. ``crb_protect`` and ``crb_out_cond`` run 3,000 clocks only in the unit runs, because Icarus takes 0.1 to 0.5 s per clock on each of them on this machine, depending on its load.
+Simulation with delays (SDF). The reduced top under the harness runs four of the 143 tests of the reduced top-level list, on one seed each and two-state. From X, the reduced top is never simulated whole: no run holds both chains, the second chain is simulated in none, and units in different runs never meet. The X runs cover reset and 40 clocks of reads only, with no APB write, no accepted carrier beat, no strobe and no observation traffic. The shipped top is not simulated at gate level. ``crb_protect`` and ``crb_out_cond`` run 3,000 clocks only in the unit runs, because Icarus takes 0.1 to 0.5 s per clock on each of them on this machine, depending on its load.
 
 Results
 -------
@@ -2613,7 +2613,7 @@ table. Both are in the known-issues list.
      - ``stats-test:stats_power_carry``
      - killed, 18 s
    * - M80
-     - ``crb_stats.sv`` line 170
+     - ``crb_stats.sv`` line 202
      - ge-to-gt
      - ``stats-test:stats_regs``
      - killed, 17 s
@@ -2881,17 +2881,17 @@ The figures below are those of ``make coverage`` in a run of ``.ci/run`` from a 
      - Measured
    * - lines of the RTL
      - 90 %
-     - 98.9 % (5,131 of 5,187)
+     - 99.1 % (5,360 of 5,407)
    * - branches of the RTL
      - 90 %
-     - 98.1 % (1,832 of 1,867)
+     - 98.3 % (1,878 of 1,910)
    * - cover points of the test plan
      - every one
      - 66 of 66
 
-The run was made on revision ``66d1a1f``. The cover points ``c_reject_overflow``, ``c_synth_waits_swap``, ``c_switch_in_holdoff``, ``c_lead_in_timeout``, ``c_bus_read_in_engine_reset``, ``c_refine_limit`` and ``c_refine_hollow``, which an earlier run missed, are reached by lut_overflow, synth_waits_swap, switch_holdoff, lead_in_timeout, capture_read_reset, align_refine_limit and align_refine_hollow.
+The run was made on revision ``45365a0``. The cover points ``c_reject_overflow``, ``c_synth_waits_swap``, ``c_switch_in_holdoff``, ``c_lead_in_timeout``, ``c_bus_read_in_engine_reset``, ``c_refine_limit`` and ``c_refine_hollow``, which an earlier run missed, are reached by lut_overflow, synth_waits_swap, switch_holdoff, lead_in_timeout, capture_read_reset, align_refine_limit and align_refine_hollow.
 
-Files under 90 % are the clamp functions whose arms end in ``return`` (``crb_dpd_sum``, ``crb_duc_combiner``, ``crb_duc_halfband``, ``crb_duc_x3``, ``crb_align_farrow``), ``crb_align_apply``, whose output clamps no test takes, and ``crb_sat_counter``, whose saturation no simulation reaches.
+Files under 90 % of lines or branches are those whose missed points are arms that end in ``return`` (``crb_align_apply``, ``crb_align_farrow``, ``crb_align_peak``, ``crb_dpd_mag``, ``crb_dpd_sum``), the band rail, whose zero padding of its adder tree is never taken, and ``crb_sat_counter``, whose saturation no simulation reaches.
 
 Continuous integration
 ----------------------

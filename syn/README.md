@@ -14,19 +14,19 @@ The flow's own `SYNTH_BLACKBOXES` is not used. It passes `--blackboxed-module` t
 
 Because units are named by content, units of several tops can share one build folder. The elaborated text is deterministic for a given set of sources, but a change to the file list can renumber ports and reorder cells, so units whose logic did not change may still get new names and be synthesized again. The sources are tracked by content (`hier/<top>/sources.md5`), not by modification time, and so is the `UNITS` list (`hier/<top>/units.txt`). A unit's name does not change when a module below it becomes a unit, so its synthesis input is written again whenever its list of absorbed modules and black boxes changes, and only then. Without that, the parent's old netlist would still contain the new unit's logic and the module would be mapped twice.
 
-Layout takes one unit at a time, so a unit should hold no more than about 40,000 standard cells of its own. The largest units are therefore cut at their submodules, which are listed in `UNITS` for that reason. Every module that was cut drives its outputs from registers. The table gives the own cells before the cuts from `make synth` on revision `15fe05e` and after them from `make synth` on revision `450b4ab`, whose RTL is the same.
+Layout takes one unit at a time, so a unit should hold no more than about 40,000 standard cells of its own. The largest units are therefore cut at their submodules, which are listed in `UNITS` for that reason. Every module that was cut drives its outputs from registers. The table gives the own cells before the cuts from `make synth` on revision `15fe05e` and after them from `make synth` on revision `0df9920`, whose RTL differs only in the hold buffers of the memory wrappers and the statistics registers.
 
 | unit | own cells before | modules made units, own cells | own cells after |
 | --- | --- | --- | --- |
-| `crb_duc_carrier` | 110,607 | `crb_duc_halfband` 32,865, `crb_duc_x3` 63,371 | 21,289 |
+| `crb_duc_carrier` | 110,607 | `crb_duc_halfband` 32,865, `crb_duc_x3` 63,122 | 21,289 |
 | `crb_align` | 93,595 | `crb_align_gain_sum` 30,863, `crb_align_refine` 17,118, `crb_align_apply` 9,409 | 39,260 |
-| `crb_corr_accum` | 77,106 | `crb_accum_scale` 29,064, `crb_accum_power` 9,766 | 39,060 |
-| `crb_solver` | 63,672 | `crb_solver_work` 35,352, with its flip-flop memory `crb_ram_1r1w_array` 25,023 | 12,328 |
+| `crb_corr_accum` | 77,106 | `crb_accum_scale` 29,064, `crb_accum_power` 9,766 | 39,218 |
+| `crb_solver` | 63,672 | `crb_solver_work` 35,352, with its flip-flop memory `crb_ram_1r1w_array` 25,023 | 10,307 |
 | `crb_lut_synth` | 42,128 | none | 42,128 |
 
-Two units stay above the size, because their own logic has no submodule to cut at. The x3 interpolator (`crb_duc_x3`) is one module of 63,371 cells, and `crb_lut_synth` keeps 42,128 cells of its own next to its step and conversion units, which were units already.
+Two units stay above the size, because their own logic has no submodule to cut at. The x3 interpolator (`crb_duc_x3`) is one module of 63,122 cells, and `crb_lut_synth` keeps 42,128 cells of its own next to its step and conversion units, which were units already.
 
-Timed alone with the port budgets, every new unit meets setup at both corners, the least slack being +487.5 ps at WC in `crb_align_gain_sum`. With the hold buffers of the memory wrappers every one also meets hold, `crb_solver_work` included, whose working memory banks take address and enable pins straight from the unit's inputs (+2.6 ps at WC and +12.1 ps at BC in `make synth` of revision `9949c8d`).
+Timed alone with the port budgets, every new unit meets setup at both corners, the least slack being +487.5 ps at WC in `crb_align_gain_sum`. With the hold buffers of the memory wrappers every one also meets hold, `crb_solver_work` included, whose working memory banks take address and enable pins straight from the unit's inputs (+2.6 ps at WC and +12.1 ps at BC in `make synth` of revision `0df9920`).
 
 ## Timing
 
@@ -208,6 +208,6 @@ Four runs of the current tree (`crb_protect_chain`, `crb_solver_newton`, `crb_re
 
 Constants are not propagated across unit boundaries, so a port tied off in a parent still drives logic in the child. ABC maps a parent without the arrival times at its children's outputs. Cell counts are those of synthesis, before `repair_design` adds buffers.
 
-Hold into the top's own registers is timed from the port models' clock-to-output delay, not from the earliest output arrival of the children, and the summary does not compare the two. In `make synth` of revision `450b4ab` the earliest output of any child leaves at 35.3 ps at BC, and the earliest modelled path reaches a register of the top at 29.8 ps with the model's clock-to-output delay included, so the check was conservative in that run.
+Hold into the top's own registers is timed from the port models' clock-to-output delay, not from the earliest output arrival of the children, and the summary does not compare the two. In `make synth` of revision `0df9920` the earliest output of any child leaves at 35.3 ps at BC, and the earliest modelled path reaches a register of the top at 29.8 ps with the model's clock-to-output delay included, so the check was conservative in that run.
 
 A block is fixed once its run has ended. A parent times the paths into and out of each block through the block's timing models but cannot repair a path inside a block, and a block that fails timing at its pins inside a parent needs a new run of its own. A parent routes over its blocks on its top layer only, which runs in one direction, so every wire to a block pin that faces another block or a far port runs through the gaps between blocks, and a parent with many block pins (`crb_regs`, 4,096 block pins and 4,527 ports) depends on the halo rule under Floorplan for its global route. Whole units route on four layers (M2 to M5), which leaves the dense whole units less routing room than the six layers of the flow's default. Two units keep more than 40,000 cells of their own after the cuts of Units, because their logic has no submodule to cut at (`crb_duc_x3` with 63,122 and `crb_lut_synth` with 42,128 cells), and each is one flat run for its own cells, with memory and run time to match. A unit whose core follows its macros or its pins rather than its cells (`crb_adapt_seq`, `crb_cfr_mem_port`) is laid out larger than it would be inside a floorplan of the block, with longer wires between its pins and its cells.
